@@ -1,0 +1,48 @@
+# Espanola-SNN build, lint and test entry points
+
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+RTL_MEM := $(shell sed -e 's/\#.*//' rtl/esn_mem.f)
+CHECKERS := $(wildcard rtl/checkers/*.sv)
+
+VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -Irtl -Iinclude
+RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Unit testbenches: dv/unit/<name>/tb_<name>.sv with a files.f beside it
+UNITS := $(notdir $(wildcard dv/unit/*))
+# Tests that are known to fail; they run and are reported but do not fail the suite
+KNOWN_FAIL :=
+
+.PHONY: all lint elab test unit model-check clean $(addprefix unit-,$(UNITS))
+
+all: lint elab test
+
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/esn_lint.vlt $(RTL_MEM) --top-module esn_mem
+	$(SLANG) -q --top esn_mem $(RTL_MEM)
+
+elab:
+	TMPDIR=/tmp $(YOSYS) -q -c syn/elab.tcl
+
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$* -o tb_$* --top-module tb_$* \
+	  $(shell sed -e 's/\#.*//' dv/unit/$*/files.f) dv/unit/$*/tb_$*.sv > $(BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
+	$(BUILD)/unit/$*/tb_$* $(RUNFLAGS)
+
+unit: $(addprefix unit-,$(UNITS))
+
+test:
+	@$(MAKE) --no-print-directory -k unit 2>&1 | tee $(BUILD)/test.log; \
+	  status=$${PIPESTATUS[0]}; exit $$status
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,441 @@
+Espanola-SNN interface specification
+====================================
+
+Espanola-SNN runs one convolutional spiking layer at a time from memory to
+memory. Software writes a chain of layer descriptors, the weights, the neuron
+masks and the first layer's input spikes to DRAM, writes the address of the
+first descriptor to ``CHAIN_BASE`` and sets ``CTRL.START``. The block walks
+the chain and writes each layer's output spikes back in the format it reads,
+so layer *L*'s output regions can be layer *L+1*'s input regions. The
+``esn_sensor`` top adds an event binner that builds the first layer's input
+from an address-event stream and returns class spike counts on a second
+stream.
+
+This document is everything seen at the ports, in memory and in the
+registers. It is written so that a reference model and a testbench can be
+built from it alone.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk_i`` (533 MHz target), and one active-low
+asynchronous reset, ``rst_ni``. Deassertion is synchronized inside the block
+by a two-flop synchronizer, so the block leaves reset on the second rising
+edge after ``rst_ni`` rises. Nothing inside relies on initial values and no
+RAM content is assumed to be zero.
+
+While the block is in reset every port refuses transfers:
+
+============================  =================================================
+Port                          Level during reset
+============================  =================================================
+AXI ``awvalid``, ``wvalid``,  low
+``arvalid``
+AXI ``bready``, ``rready``    low
+APB ``pready``                low
+``s_axis_aer_tready``         low (``esn_sensor``)
+``m_axis_cls_tvalid``         low (``esn_sensor``)
+``irq_o``                     low
+============================  =================================================
+
+A reset clears every register to its reset value and abandons any layer,
+burst or stream word in progress. The AXI slave must be reset together with
+the block, because a burst that was cut short is never completed. After
+reset the block sweeps its partial-sum memories to zero (64 cycles) and the
+binner sweeps its bitmaps (8,192 cycles). Neither sweep delays register
+access: APB transfers complete from the first cycle after reset, and a
+``START`` written in that cycle is accepted and begins its first data access
+once the sweep is over.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``.
+
+Common ports (``esn_mem`` and ``esn_sensor``)
+
+=====================  ===  =====  ==============================================
+Name                   Dir  Width  Meaning
+=====================  ===  =====  ==============================================
+``clk_i``              in   1      clock
+``rst_ni``             in   1      asynchronous reset, active low
+``irq_o``              out  1      level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+``apb_psel_i``         in   1      APB select
+``apb_penable_i``      in   1      APB enable
+``apb_pwrite_i``       in   1      APB write
+``apb_paddr_i``        in   12     byte address, bits [1:0] ignored
+``apb_pwdata_i``       in   32     write data
+``apb_pstrb_i``        in   4      write strobes, only ``4'hF`` writes
+``apb_pready_o``       out  1      ready
+``apb_prdata_o``       out  32     read data
+``apb_pslverr_o``      out  1      error (unmapped address)
+``m_axi_arid_o``       out  4      always 0
+``m_axi_araddr_o``     out  32     byte address, 16-byte aligned
+``m_axi_arlen_o``      out  8      beats minus one, at most 15
+``m_axi_arsize_o``     out  3      always 4 (16 bytes)
+``m_axi_arburst_o``    out  2      always INCR
+``m_axi_arvalid_o``    out  1
+``m_axi_arready_i``    in   1
+``m_axi_rid_i``        in   4      ignored
+``m_axi_rdata_i``      in   128
+``m_axi_rresp_i``      in   2      SLVERR and DECERR are errors
+``m_axi_rlast_i``      in   1
+``m_axi_rvalid_i``     in   1
+``m_axi_rready_o``     out  1
+``m_axi_awid_o``       out  4      always 0
+``m_axi_awaddr_o``     out  32     byte address, 16-byte aligned
+``m_axi_awlen_o``      out  8      beats minus one, at most 15
+``m_axi_awsize_o``     out  3      always 4
+``m_axi_awburst_o``    out  2      always INCR
+``m_axi_awvalid_o``    out  1
+``m_axi_awready_i``    in   1
+``m_axi_wdata_o``      out  128
+``m_axi_wstrb_o``      out  16
+``m_axi_wlast_o``      out  1
+``m_axi_wvalid_o``     out  1
+``m_axi_wready_i``     in   1
+``m_axi_bid_i``        in   4      ignored
+``m_axi_bresp_i``      in   2      SLVERR and DECERR are errors
+``m_axi_bvalid_i``     in   1
+``m_axi_bready_o``     out  1
+=====================  ===  =====  ==============================================
+
+The AXI master uses one ID and expects read data in request order. No burst
+crosses a 4 KB boundary. Up to 16 read bursts are outstanding. ``AW`` is
+issued only once the burst's write data is buffered, and ``W`` may lead
+``AW``. APB transfers take one wait state (``pready`` is high in the second
+access cycle).
+
+Ports added by ``esn_sensor``
+
+=========================  ===  =====  ==========================================
+Name                       Dir  Width  Meaning
+=========================  ===  =====  ==========================================
+``s_axis_aer_tdata_i``     in   64     address-event word
+``s_axis_aer_tvalid_i``    in   1
+``s_axis_aer_tready_o``    out  1
+``m_axis_cls_tdata_o``     out  32     class count word
+``m_axis_cls_tlast_o``     out  1      last class of an inference
+``m_axis_cls_tvalid_o``    out  1
+``m_axis_cls_tready_i``    in   1
+=========================  ===  =====  ==========================================
+
+Layer computation
+-----------------
+
+A layer has an input map of ``C_in`` channels of ``H_in`` x ``W_in`` binary
+spikes per timestep and produces ``C_out`` channels of ``H_out`` x ``W_out``
+output spikes per timestep, for ``T`` timesteps. With kernel ``k``, stride
+``s`` and zero padding ``p``::
+
+    H_out = ((H_in + 2p - k) >> (s - 1)) + 1
+    W_out = ((W_in + 2p - k) >> (s - 1)) + 1
+
+For a retained output neuron (channel ``o``, position ``(y, x)``) the input
+current at timestep ``t`` is::
+
+    I = sum over c, ky, kx of  w[o][c][ky][kx] * S_t[c][y*s - p + ky][x*s - p + kx]
+
+where spikes outside the map are zero and ``w`` is the 2:4 sparse int8 weight
+(zero where not retained). ``I`` is accumulated in two partial sums that are
+each saturated to 24-bit signed, then added with 24-bit saturation. Legal
+layers never reach the saturation bound (256 retained channels x 49 kernel
+positions x 128 is below 2^23), so the result equals the exact sum.
+
+Neuron update
+~~~~~~~~~~~~~
+
+Membranes are 16-bit signed. ``leak`` is an unsigned 8-bit fraction
+(``leak / 256``) and ``threshold`` a signed 16-bit value between 1 and
+32767. For each retained neuron and timestep, in timestep order::
+
+    v0    = 0 at t = 0, else the membrane left by t - 1
+    m     = (v0 * leak) >>> 8          -- 24-bit signed product, arithmetic shift (floor)
+    i16   = sat16(I)                   -- clamp to [-32768, 32767]
+    v     = sat16(m + i16)
+    spike = (v >= threshold)           -- signed compare
+    v'    = spike ? (reset_subtract ? v - threshold : 0) : v
+
+``v'`` is the membrane carried to ``t + 1``. Because ``threshold >= 1`` and
+``v >= threshold`` when subtracting, ``v - threshold`` never overflows. A
+pruned neuron (mask lane clear, or channel ``o >= C_out``) never spikes and
+has no membrane.
+
+Memory formats
+--------------
+
+All structures are little-endian and 16-byte aligned and are read and written
+as 128-bit beats. Byte addresses are 32 bits. A *beat offset* is counted in
+16-byte units.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 32 words (128 bytes, 8 beats) at a 16-byte aligned address.
+Reserved bits must be written as zero and are ignored.
+
+====  =======  =====================  ============================================
+Word  Bits     Field                  Range
+====  =======  =====================  ============================================
+0     7:0      ``in_height``          1 to 128
+0     15:8     ``in_width``           1 to 128
+0     25:16    ``in_channels``        1 to 512
+1     9:0      ``out_channels``       1 to 512
+1     13:10    ``kernel``             1, 3, 5 or 7
+1     15:14    ``stride``             1 or 2
+1     18:16    ``pad``                0 to (kernel - 1) / 2
+1     24:19    ``timesteps``          1 to 32
+2     3:0      ``in_code_width``      3 to 8
+2     7:4      ``out_code_width``     3 to 8
+2     15:8     ``leak``               0 to 255
+2     31:16    ``threshold``          1 to 32767
+3     0        ``reset_subtract``     1: subtract threshold, 0: reset to zero
+3     1        ``write_membranes``    write final membranes
+3     2        ``classifier``         write (and stream) class spike counts
+3     3        ``last``               end of chain after this layer
+4     31:0     ``in_base``            input region of (t = 0, ib = 0)
+5     31:0     ``in_t_stride``        bytes between timesteps
+6     31:0     ``in_ib_stride``       bytes between input blocks
+7     31:0     ``out_base``           output region of (t = 0, ob = 0)
+8     31:0     ``out_t_stride``       bytes between timesteps
+9     31:0     ``out_ob_stride``      bytes between output blocks
+10    31:0     ``weight_base``        first weight block
+11    31:0     ``mask_base``          mask entries of ob = 0
+12    31:0     ``mask_ob_stride``     bytes between output blocks
+13    31:0     ``rowptr_base``        row pointer table of ob = 0
+14    31:0     ``membrane_base``      final membranes of ob = 0
+15    31:0     ``membrane_ob_stride`` bytes between output blocks
+16    31:0     ``count_base``         class spike counts
+17    31:0     ``next``               next descriptor (ignored when ``last``)
+====  =======  =====================  ============================================
+
+Every address and stride must be a multiple of 16. The descriptor is checked
+before the layer makes any other access. A field outside its range, a
+consistency failure (``H_in + 2p < k``, ``W_in + 2p < k``, ``H_out`` or
+``W_out`` above 128) or a misaligned address stops the chain with the error
+code of the table below and no data access for that layer. Input blocks are
+``ib = 0 .. n_ib - 1`` with ``n_ib = ceil(C_in / 16)``, output blocks
+``ob = 0 .. n_ob - 1`` with ``n_ob = ceil(C_out / 16)``.
+
+Spike regions
+~~~~~~~~~~~~~
+
+The spikes of one timestep ``t`` and one block of 16 channels live in one
+region. Input region ``(t, ib)`` starts at
+``in_base + t * in_t_stride + ib * in_ib_stride`` and output region
+``(t, ob)`` at ``out_base + t * out_t_stride + ob * out_ob_stride``.
+
+A region starts with the row directory, ``D = ceil(H / 4)`` beats holding one
+32-bit entry per row (four per beat, row 0 in bits [31:0]). An entry holds
+the row packet's beat offset from the region start in bits [23:0] and its
+length in beats in bits [31:24]. Packets follow the directory.
+
+A row packet is a header beat holding sixteen 8-bit codeword counts (byte
+``c`` for channel ``c`` of the block) followed by the codewords of channel 0,
+then channel 1 and so on, as one continuous little-endian bit string of
+``w``-bit codewords (the first codeword in bits ``[w-1:0]`` of the first data
+beat), padded with zeros to a whole beat. A packet therefore has
+``1 + ceil(w * sum(counts) / 128)`` beats. Its bound is
+``L_max = 1 + ceil(16 * W * w / 128)``.
+
+A channel's codewords gap-code the columns of its spikes in that row. A
+decoder starts at column ``x = 0``. A codeword ``g < 2^w - 1`` puts a spike at
+column ``x + g`` and moves ``x`` to ``x + g + 1``. The all-ones codeword
+(EXT) moves ``x`` by ``2^w - 1`` and makes no spike. For example, with
+``w = 3`` the spikes at columns 2, 3 and 12 are coded 2, 0, 7, 1. EXT
+codewords may run past the end of the row; they make no spike. A spike whose
+column would be ``W`` or more is a malformed stream.
+
+The encoder writes exactly one packet per output row, empty rows included
+(one header beat of zero counts), packed in row order directly after the
+directory, so row 0's packet is at offset ``D``. It emits ``EXT`` codewords
+only as needed for a gap (``floor(g / (2^w - 1))`` of them before the
+residual codeword) and never writes one after the last spike, so a count
+never exceeds ``W``. Channels at or above ``C_out`` in the last output block
+have a count of zero. Output regions of one layer must not overlap.
+
+Input checks
+~~~~~~~~~~~~
+
+Rows are loaded in windows of consecutive rows (see tiling). Each time a row
+is loaded it is checked, and a row that fails is taken as empty (no spikes),
+``STATUS.STREAM_ERR`` and ``IRQ_STATUS.STREAM`` are set and
+``MALFORMED_ROWS`` counts one. The layer continues. A row fails when
+
+* its length is 0 or above ``L_max``,
+* its offset is below ``D`` or its end (offset plus length) is beyond
+  ``D + H_in * L_max``,
+* its offset is below the end of the previous row of the same window that
+  passed,
+* a count in its header is above ``W_in``, or
+* ``1 + ceil(w * sum(counts) / 128)`` is above its length.
+
+A spike decoded at a column of ``W_in`` or more is dropped together with every
+later codeword of that channel in that row, and ``STATUS.STREAM_ERR`` and
+``IRQ_STATUS.STREAM`` are set. ``MALFORMED_ROWS`` does not count these.
+
+Weight blocks
+~~~~~~~~~~~~~
+
+One block of 9 beats (144 bytes) holds the weights of 16 output channels
+(``ob``), 16 input channels (``ib``) and one kernel position
+``pp = ky * k + kx``, at ``weight_base + ((ob * n_ib + ib) * k^2 + pp) * 144``.
+
+Beat 0 is the header. For each group ``q = 0..3`` of four input channels,
+bits ``[6q+5:6q]`` hold ``{valid1, idx1[1:0], valid0, idx0[1:0]}``. Column
+``j = 2q + m`` (``m = 0, 1``) of the block is input channel
+``ib * 16 + 4q + idx_m`` when ``valid_m`` is set and is absent otherwise.
+When both are valid, ``idx0 < idx1``. A valid index that points at a channel
+at or above ``C_in`` is taken as absent. Beat ``1 + j`` holds column ``j``:
+byte ``l`` is the signed weight for output channel ``ob * 16 + l``. An
+absent column's beat is ignored.
+
+Masks
+~~~~~
+
+For each output block the retained positions form a sorted stream of 32-bit
+entries at ``mask_base + ob * mask_ob_stride``: bits [6:0] hold the column,
+[13:7] the row, [15:14] are zero and [31:16] are the lane mask (bit ``l``
+retains output channel ``ob * 16 + l``). Entries are sorted by
+``(row, column)``, unique, and present exactly for positions with at least
+one lane set. Lanes at or above ``C_out`` are treated as clear.
+
+The row pointer table of block ``ob`` is at
+``rowptr_base + ob * 16 * ceil((H_out + 1) / 4)``. Its ``H_out + 1`` 32-bit
+entries give, for each output row, the index of its first mask entry, and
+the total in the last entry. Entries must not decrease and no row may have
+more than ``W_out`` entries; a table that breaks this stops the chain with
+error ``MASK_TABLE``.
+
+An entry's index in its block's stream is its *ordinal*.
+
+Membranes and class counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``write_membranes`` set, the final membranes (after the last timestep's
+reset) of block ``ob`` are written at ``membrane_base + ob *
+membrane_ob_stride + 32 * ordinal``: 16 lanes of 16 bits, lane 0 in the
+lowest bytes, pruned lanes as zero.
+
+With ``classifier`` set, the layer's spike count per output channel, summed
+over all positions and timesteps, is written at ``count_base`` as 32-bit
+words, channel ``o`` at ``count_base + 4 * o``, for ``o`` up to the end of
+the last output block (counts of channels at or above ``C_out`` are zero).
+Counts saturate at 2^32 - 1.
+
+Processing order
+----------------
+
+The order below decides only when data are read, the ``MALFORMED_ROWS``
+count and the performance counters. Outputs do not depend on it.
+
+A layer runs as passes of up to four output blocks (pass ``n`` has blocks
+``4n .. 4n+3`` below ``n_ob``). Each pass is cut into tiles of whole output
+rows, greedily from row 0: a tile ``[r0, r1)`` grows one row at a time while
+all of the following hold for the grown tile:
+
+* it has at most 32 rows,
+* every block of the pass has at most 256 mask entries in it,
+* its input window, rows ``max(0, r0*s - p)`` to
+  ``min(H_in - 1, (r1 - 1)*s - p + k - 1)``, holds at most 2,048 positions
+  (rows times ``W_in``).
+
+One output row always fits. Each tile is run for ``t = 0 .. T - 1``. The
+input window of every ``(t, ib)`` is loaded (and its rows checked) once per
+tile and timestep.
+
+Errors and abort
+----------------
+
+=================  ====  ========================================================
+Error              Code  Behaviour
+=================  ====  ========================================================
+none               0
+``DESC_RANGE``     1     field out of range: chain stops before any data access
+``DESC_SHAPE``     2     consistency check failed: as above
+``DESC_ALIGN``     3     misaligned address or stride: as above
+``MASK_TABLE``     4     bad row pointer table: flush, chain stops
+``AXI_READ``       5     SLVERR or DECERR on R: flush, chain stops
+``AXI_WRITE``      6     SLVERR or DECERR on B: flush, chain stops
+``ABORTED``        7     ``CTRL.ABORT`` while busy: flush, chain stops
+=================  ====  ========================================================
+
+Every stopping error sets ``ERR_CODE``, ``ERR_ADDR`` (descriptor address for
+codes 1 to 4, the burst address for 5 and 6, zero for 7), ``IRQ_STATUS.ERROR``
+(or ``IRQ_STATUS.ABORTED`` for code 7) and returns the block to idle. The
+flush stops issuing new AR and AW, completes every burst already issued (read
+data is accepted and dropped, buffered write data is sent), then clears all
+control state. ``STATUS.BUSY`` stays high until the flush is complete.
+Memory written by the stopped layer is undefined. A later ``START`` runs
+normally.
+
+Registers
+---------
+
+Registers are 32 bits wide. Unmapped addresses read as zero and respond with
+``pslverr``; writes to read-only registers are ignored.
+
+======  ====================  ====  =============================================
+Offset  Name                  Type  Meaning
+======  ====================  ====  =============================================
+0x000   ``ID``                RO    ``0x45534E01``
+0x004   ``CTRL``              W     bit 0 ``START``, bit 1 ``ABORT`` (read as 0)
+0x008   ``STATUS``            RO    bit 0 ``BUSY``, bit 1 ``FLUSHING``, bit 2
+                                    ``STREAM_ERR`` (sticky until the next
+                                    ``START``)
+0x00C   ``IRQ_STATUS``        W1C   bit 0 ``DONE``, bit 1 ``ERROR``, bit 2
+                                    ``ABORTED``, bit 3 ``STREAM``, bit 4
+                                    ``CLASS`` (``esn_sensor``)
+0x010   ``IRQ_ENABLE``        RW    same bits
+0x014   ``CHAIN_BASE``        RW    first descriptor address (bits [3:0] read 0)
+0x018   ``ERR_CODE``          RO    code of the last stopping error
+0x01C   ``ERR_ADDR``          RO    address of the last stopping error
+0x020   ``MALFORMED_ROWS``    RO    rows rejected by the input checks
+0x024   ``LAYERS_DONE``       RO    layers completed since ``START``
+0x030   ``CYCLES_LO``         RO    busy cycles since ``START``, low word
+0x034   ``CYCLES_HI``         RO    high word as of the last ``CYCLES_LO`` read
+0x038   ``EVENTS_LO``         RO    aligned events launched, all SPUs
+0x03C   ``EVENTS_HI``         RO    as above
+0x040   ``ADDS_LO``           RO    synaptic adds performed, all SPUs
+0x044   ``ADDS_HI``           RO    as above
+0x060   ``SPU_BUSY0``..       RO    busy cycles of SPU 0 to 7, one word each
+        ``SPU_BUSY7``               (0x060 to 0x07C)
+======  ====================  ====  =============================================
+
+``START`` while ``BUSY`` is ignored. A ``START`` that is accepted clears
+``ERR_CODE``, ``ERR_ADDR``, ``MALFORMED_ROWS``, ``LAYERS_DONE``,
+``STATUS.STREAM_ERR`` and the counters, latches ``CHAIN_BASE`` and sets
+``BUSY``. ``ABORT`` while idle is ignored. A write with both bits set while
+busy aborts, and while idle starts. Writes to ``CHAIN_BASE`` while busy take
+effect at the next ``START``. When a hardware event and a W1C write meet on
+the same ``IRQ_STATUS`` bit in one cycle, the bit stays set. When the chain
+ends without error, ``BUSY`` falls and ``IRQ_STATUS.DONE`` is set in the same
+cycle, after every write of the chain has its response.
+
+Counters count while ``BUSY`` and hold their value when it falls. An aligned
+event is one position emitted by an SPU's merge (a position and the set of
+input columns holding a spike there) that lies inside the map. A synaptic add
+is one enabled lane times one active column of an event whose output
+position is retained, so pruned lanes count nothing. An SPU is busy in a
+cycle when it holds an unfinished kernel pair.
+
+Concurrent accesses
+-------------------
+
+* Two output blocks, or two timesteps, written to overlapping memory: the
+  final content of the overlap is undefined.
+* A layer reading memory that the same layer writes: undefined. A layer reads
+  what earlier layers of the chain wrote, because a layer starts only after
+  every write of the previous one has its response.
+* Descriptors, weights, masks and tables must not change while the chain
+  runs.
+* Register reads during a layer return live values.
+
+Address-event binner (``esn_sensor``)
+-------------------------------------
+
+Address-event words on ``s_axis_aer`` are 64 bits: bits [31:0] are a
+timestamp in microseconds, bits [40:32] ``x``, [49:41] ``y``, bit 50 the
+polarity and bit 63 the kind (0: event, 1: time marker with no event). The
+binner, its registers (0x100 to 0x13F) and the class-count stream are
+specified with that unit.
