@@ -202,7 +202,7 @@ package esn_pkg;
   typedef struct packed {
     logic [BlockWidth-1:0] ob;
     logic [BlockWidth-1:0] ib_first;
-    logic [BlockWidth:0] ib_count;
+    logic [BlockWidth:0]   ib_count;
   } weight_cmd_t;
 
   // W-Buffer write, from a group's weight fetcher into one SPU
@@ -279,8 +279,8 @@ package esn_pkg;
 
   // Commit read of one psum row from both SPUs of a group
   typedef struct packed {
-    ctx_slot_t ctx_slot;
-    ordinal_t ordinal;
+    ctx_slot_t  ctx_slot;
+    ordinal_t   ordinal;
     lane_mask_t lanes;
   } commit_read_t;
 
@@ -309,7 +309,7 @@ package esn_pkg;
   typedef struct packed {
     beat_t data;
     strb_t strb;
-    logic last;
+    logic  last;
   } dma_wdata_t;
 
   // Read clients, in arbitration priority order

@@ -1,8 +1,8 @@
 // Reset synchronizer: asynchronous assertion, deassertion on the second clock edge
 module esn_sync_reset (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_sync_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_sync_no
 );
 
   logic [1:0] sync_q;

@@ -1,14 +1,14 @@
 // Checks on every two-port RAM instance
 module esn_ram_1r1w_chk #(
-  parameter int unsigned Depth = 64,
-  parameter int unsigned Slices = 16,
-  localparam int unsigned AddrWidth = $clog2(Depth)
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Slices = 16,
+    localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
-  input logic                 clk_i,
-  input logic [Slices-1:0]    re_i,
-  input logic [AddrWidth-1:0] raddr_i,
-  input logic [Slices-1:0]    we_i,
-  input logic [AddrWidth-1:0] waddr_i
+    input logic                 clk_i,
+    input logic [   Slices-1:0] re_i,
+    input logic [AddrWidth-1:0] raddr_i,
+    input logic [   Slices-1:0] we_i,
+    input logic [AddrWidth-1:0] waddr_i
 );
 
   // A macro does not define read data when both ports meet on one address
