@@ -11,7 +11,7 @@ PYTHON ?= python3
 RTL_MEM := $(shell sed -e 's/\#.*//' rtl/esn_mem.f)
 CHECKERS := $(wildcard rtl/checkers/*.sv)
 
-VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl -Iinclude
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -20,7 +20,11 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 # Tests that are known to fail; they run and are reported but do not fail the suite
 KNOWN_FAIL :=
 
-.PHONY: all lint elab test unit model-check clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint elab test unit clean $(addprefix unit-,$(UNITS))
+
+# Reference model and top-level testbench rules
+-include dv/model/model.mk
+-include dv/tb/tb.mk
 
 all: lint elab test
 

@@ -412,12 +412,22 @@ the same ``IRQ_STATUS`` bit in one cycle, the bit stays set. When the chain
 ends without error, ``BUSY`` falls and ``IRQ_STATUS.DONE`` is set in the same
 cycle, after every write of the chain has its response.
 
-Counters count while ``BUSY`` and hold their value when it falls. An aligned
-event is one position emitted by an SPU's merge (a position and the set of
-input columns holding a spike there) that lies inside the map. A synaptic add
-is one enabled lane times one active column of an event whose output
-position is retained, so pruned lanes count nothing. An SPU is busy in a
-cycle when it holds an unfinished kernel pair.
+Counters count while ``BUSY`` and hold their value when it falls. An SPU is
+busy in a cycle when it holds an unfinished kernel pair. ``EVENTS`` and
+``ADDS`` are exact and follow from the processing order below.
+
+A *pair* is one weight block ``(ob, ib, pp = ky * k + kx)`` run over one
+tile at one timestep, for every block ``ob`` that has at least one mask entry
+in the tile. A column of the block is *present* when it is valid and its
+channel is below ``C_in``. For each output row ``r`` of the tile whose input
+row ``y = r * s - p + ky`` lies in the map, the pair's aligned events are the
+distinct input columns ``x`` at which at least one present column has a
+spike in row ``y`` (of a row that passed its checks, and below ``W_in``) and
+for which ``u = x + p - kx`` is at least 0, even when ``s = 2``, and
+``u >> (s - 1)`` is below ``W_out``. ``EVENTS`` counts them over the whole
+chain. When the event's output position ``(r, u >> (s - 1))`` has a mask
+entry, ``ADDS`` grows by the number of present columns with a spike at
+``(y, x)`` times the number of retained lanes of that entry.
 
 Concurrent accesses
 -------------------
