@@ -448,4 +448,23 @@ Address-event words on ``s_axis_aer`` are 64 bits: bits [31:0] are a
 timestamp in microseconds, bits [40:32] ``x``, [49:41] ``y``, bit 50 the
 polarity and bit 63 the kind (0: event, 1: time marker with no event). The
 binner, its registers (0x100 to 0x13F) and the class-count stream are
-specified with that unit.
+specified with that unit. The rules below are fixed already.
+
+* Time is compared modulo 2^32 against the window start ``s``. The window
+  length ``L`` is below 2^31. For a word with timestamp ``ts``,
+  ``d = ts - s`` (mod 2^32); ``d >= 2^31`` drops the word as backwards and
+  counts it; ``d >= L`` closes the window and advances ``s`` by ``L``,
+  repeating through empty windows while the word is held.
+* The first word after the binner is enabled, and the first word after an
+  idle-timeout close, sets ``s`` to its own timestamp and is then binned;
+  the backward and close tests apply to later words.
+* Events with ``x`` or ``y`` of 128 or more are dropped and counted.
+* Both bitmaps are swept to zero after reset and whenever the binner is
+  enabled, before ``tready`` rises.
+* Each of the two input region sets has its own full flag and its own
+  start request. Full sets start the chain in the order in which they were
+  filled. A closed bitmap is not scanned while its target set is full, and
+  with both bitmaps waiting the stream is backpressured.
+* A flush (abort or AXI error) holds ``tready`` low, sweeps both bitmaps,
+  marks both sets empty, drops pending start requests and restarts at
+  timestep 0 before words are accepted again.

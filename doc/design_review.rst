@@ -1,0 +1,175 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had no part in it
+and were given only the requirements and the plan. They worked concrete
+cases through it and reported faults they could show. A second reading of
+the plan added cases S1 to S6. The table keeps each case that held, the fix
+that was made and the test or run that covers it. A covering test marked
+*planned* is in the test plan and not yet in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A 1 x 1 classifier layer (C_out 10, T = 4) has one mask entry per
+       tile, so timesteps t and t+1 update membrane 0 on consecutive cycles
+       and t+1 reads the membrane before t has written it.
+     - high
+     - The neuron unit holds a row whose ordinal is still between read and
+       write. Forwarding was rejected because it does not close at 533 MHz.
+     - neuron unit test (one-entry tiles back to back), membrane hazard
+       assertion; top-level 1 x 1, T = 32 (planned)
+   * - R2
+     - Clearing a psum bank at allocation races an SPU that starts the new
+       context at once and shares the single write port with the clear.
+     - high
+     - No clear at allocation. The commit writes zero to the lanes it reads,
+       and every bank is swept after reset and after a flush before the
+       first allocation.
+     - accumulator unit test; sweep assertion; skewed-context run with
+       T = 8 (planned)
+   * - R3
+     - A 2 to 16 channel layer ran all four groups, which read unwritten
+       row pointer tables and wrote empty packets over real regions.
+     - high
+     - ``n_ob = ceil(C_out / 16)``. A group beyond it does no reads, pairs,
+       commit or writes and only acknowledges windows.
+     - top-level runs with C_out of 1, 16, 17, 63, 65 and 512 and guard
+       bands checked (planned)
+   * - R4
+     - A binner window starting at 4,294,960,000 us wraps, so every event
+       closes a window or is dropped as backwards for 71 minutes.
+     - high
+     - Every time compare is modulo 2^32 against the window start, with
+       window lengths below 2^31.
+     - binner wrap test (planned, with the binner)
+   * - R5
+     - A still scene never closes the last window, so the inference hangs.
+     - high
+     - Time-marker words and a programmable idle timeout.
+     - binner still-scene tests (planned)
+   * - R6
+     - Binner bitmaps keep power-up contents or a half-binned window after
+       reset.
+     - medium
+     - Both bitmaps are swept after reset and on enable before ``tready``
+       rises.
+     - binner reset test (planned)
+   * - R7
+     - With streamed weights an abort or AXI error waits for blocks the
+       stopped DMA never fetches, so the drain never ends.
+     - high
+     - One flush path: stop new AR and AW, complete issued bursts, clear all
+       control state, sweep the psums.
+     - DMA unit test (flush in mid-traffic); top-level abort and AXI error
+       tests (planned for streamed layers)
+   * - R8
+     - At one event per SPU cycle the target layer reaches only 17.5% of
+       the 512-add peak.
+     - high
+     - Three aligned events per cycle from the merge, bundles of up to three
+       events (at most four columns, distinct sub-banks), four sub-banks per
+       bank, decoders drop positions that cannot map.
+     - target-layer performance test reading the adds counter
+   * - R9
+     - Row packets re-read per pair need 3 to 5 beats per cycle across the
+       SPUs against under one from a one-port ring, and a shared mask index
+       needs two lookups per cycle per group.
+     - high
+     - S-Buffer in eight one-port banks; each SPU keeps its own mask index
+       with three lookups per cycle.
+     - target-layer and w = 8 performance runs (planned: fetch-stall report)
+   * - R10
+     - EXT padding of 255 codewords per channel makes a 32-row window of
+       8,192 beats against a ring of about 2,200, which deadlocks.
+     - high
+     - Counts at most ``W_in``, packets at most ``L_max`` beats, directory
+       entries checked, a failing row loaded empty and reported.
+     - S-Buffer unit test (malformed entries); top-level malformed cases
+       (planned)
+   * - R11
+     - Two-block prefetch per SPU covers 0.56 of the 0.84 beats per cycle a
+       C_in = 256 3 x 3 layer at 95% sparsity needs.
+     - medium
+     - A group weight fetcher with full 16-beat bursts steering alternate
+       blocks, up to 12 weight reads outstanding, and each streamed block
+       run over every context of its batch.
+     - streamed-layer run at 250-cycle latency (planned)
+   * - R12
+     - With T = 1 and a 50 us window the binner overwrote an input region
+       the chain still read and started a busy chain.
+     - high
+     - Full flags per region set, start requests kept per set, the scan
+       waits for a free set so the stream backpressures.
+     - binner short-window test (planned)
+   * - R13
+     - H = W = 1, k = 7, pad 0 gives a negative output size that the shift
+       turns into a large one.
+     - medium
+     - Consistency checks (``H + 2p >= k``, ``W + 2p >= k``, output at most
+       128) before any data access.
+     - sequencer unit test (each descriptor check, no data access after
+       the descriptor)
+   * - R14
+     - After a reset of the block alone, a held R beat or unfinished W burst
+       meets the first transfer.
+     - low
+     - The specification requires the AXI slave to be reset with the block.
+     - top-level reset in mid-burst (planned)
+   * - S1
+     - Streamed layers need, per weight block, the windows of every context,
+       but a ring loaded in (context, ib) order holds only one context's
+       windows, so the SPU either hangs or refetches each block per
+       timestep.
+     - high
+     - Contexts run in batches of up to two timesteps of one tile. Windows
+       are loaded and walked in (ib, context) order inside a batch, so the
+       windows of one ``ib`` for the whole batch are in the ring together
+       and a streamed block is fetched once per batch.
+     - streamed-layer top-level run (C_in = 512, 3 x 3, 16 x 16, w = 4)
+       (planned)
+   * - S2
+     - With one pending start, a binner input set that fills while the chain
+       is busy and another start is pending is forgotten, and the stream
+       then stalls for good.
+     - high
+     - A start request per input set, served in fill order.
+     - binner long-chain test (planned, with the binner)
+   * - S3
+     - The commit reads a psum row and writes zero to it in the same cycle
+       of a 1R1W macro, whose read data is then undefined.
+     - high
+     - The zero is written at least one cycle after the read. The RAM
+       wrapper's checker asserts that no read and write meet on one
+       address.
+     - accumulator unit test with the wrapper checker bound
+   * - S4
+     - Idle-timeout closes advance the window start far past sensor time,
+       so the first events after a still period are dropped as backwards.
+     - high
+     - The first word after enable or after a timeout close sets the window
+       start to its own timestamp; the backward and close tests apply to
+       later words.
+     - binner still-scene test (planned, with the binner)
+   * - S5
+     - A flush during a bitmap scan leaves the unscanned rows' events in the
+       bitmap, to merge with a later window.
+     - high
+     - On a flush the binner holds ``tready`` low, sweeps both bitmaps,
+       marks both input sets empty and restarts at timestep 0.
+     - binner abort-during-scan test (planned, with the binner)
+   * - S6
+     - A corrupt directory offset that still increases makes a contiguous
+       window read of 9,004 beats, which overflows the ring and hangs.
+     - high
+     - Each row is read by its own checked offset and length, rows are
+       merged into one read only when adjacent, and a packet must end
+       within ``D + H_in * L_max`` beats of its region start.
+     - S-Buffer unit test (far offset); top-level malformed case (planned)
