@@ -1,0 +1,3 @@
+rtl/esn_pkg.sv
+rtl/esn_sched.sv
+rtl/checkers/esn_sched_chk.sv
