@@ -1,0 +1,682 @@
+// Gap coder for one row bitmap of up to 16 channels, producing packet data beats and counts.
+// The bitmap holds channel c at bit c * stride, with a stride of 32, 64 or 128 columns, and is
+// walked in 64-bit chunks, skipping empty ones. Each cycle takes up to eight spikes of a chunk,
+// turns them into gap tokens (EXT run plus residual) and packs the codewords into 128-bit beats.
+// The data beats and a per-row record of counts and beat total wait in FIFOs for the writer.
+module esn_gap_row_encoder
+  import esn_pkg::*;
+#(
+    localparam int unsigned NumChannels = 16,
+    localparam int unsigned BitmapBits  = NumChannels * MaxMapSize,
+    localparam int unsigned ChunkBits   = 64,
+    localparam int unsigned NumChunks   = BitmapBits / ChunkBits,
+    localparam int unsigned BeatDepth   = 16,
+    localparam int unsigned CountWidth  = 8
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            core_all_clear_i,
+    input  logic  [     CodeWidthWidth-1:0]                 code_width_i,
+    input  logic  [                    2:0]                 stride_log2_i,
+    // Row bitmap, held until released
+    input  logic                                            bitmap_encoder_valid_i,
+    input  logic  [         BitmapBits-1:0]                 bitmap_encoder_bits_i,
+    input  logic  [          NumChunks-1:0]                 bitmap_encoder_chunks_i,
+    output logic                                            encoder_bitmap_release_o,
+    // Data beats and row records for the writer
+    output logic  [$clog2(BeatDepth+1)-1:0]                 encoder_writer_beat_count_o,
+    output beat_t                                           encoder_writer_beat_o,
+    input  logic                                            writer_encoder_beat_pop_i,
+    output logic                                            encoder_writer_record_valid_o,
+    output logic  [        NumChannels-1:0][CountWidth-1:0] encoder_writer_counts_o,
+    output logic  [     PacketLenWidth-1:0]                 encoder_writer_data_beats_o,
+    input  logic                                            writer_encoder_record_pop_i,
+    output logic                                            encoder_idle_o
+);
+
+  localparam int unsigned ChunkIndexWidth = $clog2(NumChunks);
+  localparam int unsigned ChunkPosWidth = $clog2(ChunkBits);
+  localparam int unsigned BytesPerChunk = ChunkBits / 8;
+  localparam int unsigned Slots = 8;
+  localparam int unsigned StepWidth = $clog2(ChunkBits / Slots);
+  // A step carries at most eight spikes and eighteen EXT codewords (w = 3, gaps summing to 127)
+  localparam int unsigned StepCodewords = 26;
+  localparam int unsigned StepBits = 80;
+  localparam int unsigned CodewordCountWidth = $clog2(StepCodewords + 1);
+  localparam int unsigned TokenWidth = 5;
+  localparam int unsigned GapWidth = CoordWidth;
+  localparam int unsigned ChannelWidth4 = $clog2(NumChannels);
+  localparam int unsigned RecordDepth = 4;
+  localparam int unsigned AccumBits = StepBits + BeatWidth;
+  localparam int unsigned FillWidth = $clog2(AccumBits);
+  localparam int unsigned InflightWidth = 4;
+
+  typedef struct packed {
+    logic valid;
+    logic [2:0] byte_index;
+    logic [2:0] rank_in_byte;
+  } rank_slot_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ChannelWidth4-1:0] channel;
+    coord_t col;
+  } place_slot_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ChannelWidth4-1:0] channel;
+    logic [GapWidth-1:0] gap;
+  } gap_slot_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ChannelWidth4-1:0] channel;
+    logic [TokenWidth-1:0] codewords;
+    logic [MaxCodeWidth-1:0] residual;
+  } token_slot_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CodewordCountWidth-1:0] position;
+    logic [MaxCodeWidth-1:0] residual;
+  } layout_slot_t;
+
+  typedef logic [NumChannels-1:0][CountWidth-1:0] counts_t;
+
+  // Position of the rank-th set bit of a byte
+  function automatic logic [2:0] select_bit(logic [7:0] bits, logic [2:0] rank);
+    logic [3:0] seen;
+    select_bit = '0;
+    seen = '0;
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      if (bits[bit_index]) begin
+        if (seen == {1'b0, rank}) begin
+          select_bit = 3'(bit_index);
+        end
+        seen = seen + 1'b1;
+      end
+    end
+  endfunction
+
+  // EXT count of a gap below 128, a multiply by a rounded reciprocal of 2^w - 1
+  function automatic logic [TokenWidth-1:0] ext_count(logic [GapWidth-1:0] gap,
+                                                      logic [CodeWidthWidth-1:0] width);
+    logic [GapWidth+8-1:0] product;
+    unique case (width)
+      4'd3: begin
+        product = 15'(gap) * 15'd147;
+        return TokenWidth'(product >> 10);
+      end
+      4'd4: begin
+        product = 15'(gap) * 15'd137;
+        return TokenWidth'(product >> 11);
+      end
+      4'd5: begin
+        product = 15'(gap) * 15'd133;
+        return TokenWidth'(product >> 12);
+      end
+      4'd6: begin
+        product = 15'(gap) * 15'd131;
+        return TokenWidth'(product >> 13);
+      end
+      4'd7: return TokenWidth'(gap == 7'd127);
+      default: return '0;
+    endcase
+  endfunction
+
+  logic idle_walk;
+  logic [InflightWidth-1:0] inflight_items;
+  logic [InflightWidth-1:0] inflight_row_ends;
+  logic [$clog2(BeatDepth+1)-1:0] beat_count_q;
+  logic [$clog2(RecordDepth+1)-1:0] record_count_q;
+
+  // Chunk walk
+  logic [ChunkIndexWidth:0] walk_cursor_q;
+  logic [NumChunks-1:0] walk_remaining;
+  logic walk_found;
+  logic [ChunkIndexWidth-1:0] walk_next;
+  logic walk_fire;
+  logic fetch_free;
+
+  always_comb begin
+    walk_remaining = bitmap_encoder_chunks_i & ~((NumChunks'(1) << walk_cursor_q) - 1'b1);
+    if (walk_cursor_q[ChunkIndexWidth]) begin
+      walk_remaining = '0;
+    end
+    walk_found = 1'b0;
+    walk_next  = '0;
+    for (int chunk = NumChunks - 1; chunk >= 0; chunk--) begin
+      if (walk_remaining[chunk]) begin
+        walk_found = 1'b1;
+        walk_next  = ChunkIndexWidth'(chunk);
+      end
+    end
+  end
+
+  assign walk_fire = bitmap_encoder_valid_i && fetch_free;
+  assign encoder_bitmap_release_o = walk_fire && !walk_found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_cursor_q <= '0;
+    end else if (core_all_clear_i) begin
+      walk_cursor_q <= '0;
+    end else if (walk_fire) begin
+      walk_cursor_q <= walk_found ? {1'b0, walk_next} + 1'b1 : '0;
+    end
+  end
+
+  // Chunk fetch
+  logic fetch_valid_q;
+  logic fetch_row_end_q;
+  logic [ChunkBits-1:0] fetch_chunk_q;
+  logic [ChunkIndexWidth-1:0] fetch_index_q;
+  logic fetch_advance;
+  logic walk_row_end;
+
+  assign walk_row_end = !walk_found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= 1'b0;
+    end else if (core_all_clear_i) begin
+      fetch_valid_q <= 1'b0;
+    end else if (walk_fire) begin
+      fetch_valid_q <= 1'b1;
+    end else if (fetch_advance) begin
+      fetch_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_fire) begin
+      fetch_row_end_q <= walk_row_end;
+      fetch_index_q   <= walk_next;
+      fetch_chunk_q   <= walk_row_end ? '0 : bitmap_encoder_bits_i[walk_next*ChunkBits+:ChunkBits];
+    end
+  end
+
+  // Byte counts of the fetched chunk
+  logic [BytesPerChunk:1][ChunkPosWidth:0] fetch_prefix;
+  always_comb begin
+    logic [ChunkPosWidth:0] running;
+    running = '0;
+    for (int byte_index = 0; byte_index < BytesPerChunk; byte_index++) begin
+      running += (ChunkPosWidth + 1)'($countones(fetch_chunk_q[byte_index*8+:8]));
+      fetch_prefix[byte_index+1] = running;
+    end
+  end
+
+  // Step sequencer
+  logic step_valid_q;
+  logic step_row_end_q;
+  logic [ChunkBits-1:0] step_chunk_q;
+  logic [ChunkIndexWidth-1:0] step_index_q;
+  logic [BytesPerChunk:1][ChunkPosWidth:0] step_prefix_q;
+  logic [StepWidth-1:0] step_count_q;
+  logic step_issue;
+  logic step_last;
+  logic step_credit;
+
+  assign step_last = step_row_end_q ||
+      ({1'b0, step_count_q, 3'b111} >= step_prefix_q[BytesPerChunk] - 1'b1);
+  assign step_credit = (32'(beat_count_q) + 32'(inflight_items) < BeatDepth) &&
+      (!step_row_end_q || 32'(record_count_q) + 32'(inflight_row_ends) < RecordDepth);
+  assign step_issue = step_valid_q && step_credit;
+  assign fetch_advance = fetch_valid_q && (!step_valid_q || (step_issue && step_last));
+  assign fetch_free = !fetch_valid_q || fetch_advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+      step_count_q <= '0;
+    end else if (core_all_clear_i) begin
+      step_valid_q <= 1'b0;
+      step_count_q <= '0;
+    end else begin
+      if (fetch_advance) begin
+        step_valid_q <= 1'b1;
+        step_count_q <= '0;
+      end else if (step_issue) begin
+        step_valid_q <= !step_last;
+        step_count_q <= step_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_advance) begin
+      step_row_end_q <= fetch_row_end_q;
+      step_chunk_q   <= fetch_chunk_q;
+      step_index_q   <= fetch_index_q;
+      step_prefix_q  <= fetch_prefix;
+    end
+  end
+
+  // Slot ranks: slot k of step s takes the spike of rank 8s + k
+  logic rank_valid_q;
+  logic rank_row_end_q;
+  logic [ChunkBits-1:0] rank_chunk_q;
+  logic [ChunkIndexWidth-1:0] rank_index_q;
+  rank_slot_t [Slots-1:0] rank_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_valid_q <= 1'b0;
+    end else if (core_all_clear_i) begin
+      rank_valid_q <= 1'b0;
+    end else begin
+      rank_valid_q <= step_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_issue) begin
+      rank_row_end_q <= step_row_end_q;
+      rank_chunk_q   <= step_chunk_q;
+      rank_index_q   <= step_index_q;
+      for (int slot = 0; slot < Slots; slot++) begin
+        logic [ChunkPosWidth-1:0] rank;
+        logic [2:0] byte_index;
+        logic [ChunkPosWidth-1:0] below;
+        rank = {step_count_q, 3'(slot)};
+        byte_index = '0;
+        for (int prefix = 1; prefix < BytesPerChunk; prefix++) begin
+          if (step_prefix_q[prefix] <= {1'b0, rank}) begin
+            byte_index = 3'(prefix);
+          end
+        end
+        below = (byte_index == '0) ? '0 : step_prefix_q[byte_index][ChunkPosWidth-1:0];
+        rank_slot_q[slot].valid <= !step_row_end_q && ({1'b0, rank} < step_prefix_q[BytesPerChunk]);
+        rank_slot_q[slot].byte_index <= byte_index;
+        rank_slot_q[slot].rank_in_byte <= 3'(rank - below);
+      end
+    end
+  end
+
+  // Spike positions
+  logic place_valid_q;
+  logic place_row_end_q;
+  place_slot_t [Slots-1:0] place_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_valid_q <= 1'b0;
+    end else if (core_all_clear_i) begin
+      place_valid_q <= 1'b0;
+    end else begin
+      place_valid_q <= rank_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rank_valid_q) begin
+      place_row_end_q <= rank_row_end_q;
+      for (int slot = 0; slot < Slots; slot++) begin
+        logic [ChunkIndexWidth+ChunkPosWidth-1:0] position;
+        position = {
+          rank_index_q,
+          rank_slot_q[slot].byte_index,
+          select_bit(
+            rank_chunk_q[rank_slot_q[slot].byte_index*8+:8], rank_slot_q[slot].rank_in_byte
+          )
+        };
+        place_slot_q[slot].valid <= rank_slot_q[slot].valid;
+        place_slot_q[slot].channel <= ChannelWidth4'(position >> stride_log2_i);
+        place_slot_q[slot].col <= coord_t'(position & ((11'(1) << stride_log2_i) - 1'b1));
+      end
+    end
+  end
+
+  // Gaps, with the last spike carried across steps of a row
+  logic gap_valid_q;
+  logic gap_row_end_q;
+  gap_slot_t [Slots-1:0] gap_slot_q;
+  logic carry_valid_q;
+  logic [ChannelWidth4-1:0] carry_channel_q;
+  logic [CoordWidth:0] carry_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_valid_q <= 1'b0;
+      carry_valid_q <= 1'b0;
+      carry_channel_q <= '0;
+      carry_next_q <= '0;
+    end else if (core_all_clear_i) begin
+      gap_valid_q <= 1'b0;
+      carry_valid_q <= 1'b0;
+      carry_channel_q <= '0;
+      carry_next_q <= '0;
+    end else begin
+      gap_valid_q <= place_valid_q;
+      if (place_valid_q) begin
+        if (place_row_end_q) begin
+          carry_valid_q <= 1'b0;
+        end
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (place_slot_q[slot].valid) begin
+            carry_valid_q <= 1'b1;
+            carry_channel_q <= place_slot_q[slot].channel;
+            carry_next_q <= {1'b0, place_slot_q[slot].col} + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (place_valid_q) begin
+      gap_row_end_q <= place_row_end_q;
+      for (int slot = 0; slot < Slots; slot++) begin
+        logic previous_valid;
+        logic [ChannelWidth4-1:0] previous_channel;
+        logic [CoordWidth:0] previous_next;
+        if (slot == 0) begin
+          previous_valid = carry_valid_q;
+          previous_channel = carry_channel_q;
+          previous_next = carry_next_q;
+        end else begin
+          previous_valid = place_slot_q[slot-1].valid;
+          previous_channel = place_slot_q[slot-1].channel;
+          previous_next = {1'b0, place_slot_q[slot-1].col} + 1'b1;
+        end
+        gap_slot_q[slot].valid   <= place_slot_q[slot].valid;
+        gap_slot_q[slot].channel <= place_slot_q[slot].channel;
+        if (previous_valid && previous_channel == place_slot_q[slot].channel) begin
+          gap_slot_q[slot].gap <= GapWidth'({1'b0, place_slot_q[slot].col} - previous_next);
+        end else begin
+          gap_slot_q[slot].gap <= place_slot_q[slot].col;
+        end
+      end
+    end
+  end
+
+  // Tokens: EXT run and residual of each gap
+  logic token_valid_q;
+  logic token_row_end_q;
+  token_slot_t [Slots-1:0] token_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_valid_q <= 1'b0;
+    end else if (core_all_clear_i) begin
+      token_valid_q <= 1'b0;
+    end else begin
+      token_valid_q <= gap_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gap_valid_q) begin
+      token_row_end_q <= gap_row_end_q;
+      for (int slot = 0; slot < Slots; slot++) begin
+        logic [TokenWidth-1:0] ext;
+        logic [GapWidth+MaxCodeWidth-1:0] covered;
+        ext = ext_count(gap_slot_q[slot].gap, code_width_i);
+        covered = ((GapWidth + MaxCodeWidth)'(ext) << code_width_i) - (GapWidth + MaxCodeWidth)'(ext);
+        token_slot_q[slot].valid <= gap_slot_q[slot].valid;
+        token_slot_q[slot].channel <= gap_slot_q[slot].channel;
+        token_slot_q[slot].codewords <= ext + 1'b1;
+        token_slot_q[slot].residual <= MaxCodeWidth'(
+            (GapWidth + MaxCodeWidth)'(gap_slot_q[slot].gap) - covered);
+      end
+    end
+  end
+
+  // Codeword positions and channel counts
+  logic layout_valid_q;
+  logic layout_row_end_q;
+  layout_slot_t [Slots-1:0] layout_slot_q;
+  logic [CodewordCountWidth-1:0] layout_total_q;
+  counts_t count_q;
+  counts_t layout_counts_q;
+  counts_t count_next;
+
+  always_comb begin
+    count_next = count_q;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (token_slot_q[slot].valid) begin
+        count_next[token_slot_q[slot].channel] += CountWidth'(token_slot_q[slot].codewords);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layout_valid_q <= 1'b0;
+      count_q <= '0;
+    end else if (core_all_clear_i) begin
+      layout_valid_q <= 1'b0;
+      count_q <= '0;
+    end else begin
+      layout_valid_q <= token_valid_q;
+      if (token_valid_q) begin
+        count_q <= token_row_end_q ? '0 : count_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (token_valid_q) begin
+      logic [CodewordCountWidth-1:0] running;
+      running = '0;
+      layout_row_end_q <= token_row_end_q;
+      layout_counts_q  <= count_q;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (token_slot_q[slot].valid) begin
+          running += CodewordCountWidth'(token_slot_q[slot].codewords);
+        end
+        layout_slot_q[slot].valid <= token_slot_q[slot].valid;
+        layout_slot_q[slot].position <= running - 1'b1;
+        layout_slot_q[slot].residual <= token_slot_q[slot].residual;
+      end
+      layout_total_q <= running;
+    end
+  end
+
+  // Codeword word: EXT everywhere except at each token's residual
+  logic word_valid_q;
+  logic word_row_end_q;
+  logic [StepBits-1:0] word_bits_q;
+  logic [$clog2(StepBits+1)-1:0] word_length_q;
+  counts_t word_counts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= 1'b0;
+    end else if (core_all_clear_i) begin
+      word_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= layout_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (layout_valid_q) begin
+      logic [StepCodewords-1:0][MaxCodeWidth-1:0] codeword;
+      logic [StepBits-1:0] packed_bits;
+      for (int index = 0; index < StepCodewords; index++) begin
+        codeword[index] = (index < 32'(layout_total_q)) ? '1 : '0;
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (layout_slot_q[slot].valid && 32'(layout_slot_q[slot].position) == index) begin
+            codeword[index] = layout_slot_q[slot].residual;
+          end
+        end
+      end
+      packed_bits = '0;
+      unique case (code_width_i)
+        4'd3:
+        for (int index = 0; index < StepBits / 3; index++)
+        packed_bits[index*3+:3] = codeword[index][2:0];
+        4'd4:
+        for (int index = 0; index < StepBits / 4; index++)
+        packed_bits[index*4+:4] = codeword[index][3:0];
+        4'd5:
+        for (int index = 0; index < StepBits / 5; index++)
+        packed_bits[index*5+:5] = codeword[index][4:0];
+        4'd6:
+        for (int index = 0; index < StepBits / 6; index++)
+        packed_bits[index*6+:6] = codeword[index][5:0];
+        4'd7:
+        for (int index = 0; index < StepBits / 7; index++)
+        packed_bits[index*7+:7] = codeword[index][6:0];
+        default:
+        for (int index = 0; index < StepBits / 8; index++)
+        packed_bits[index*8+:8] = codeword[index];
+      endcase
+      word_bits_q <= packed_bits;
+      word_length_q <= $bits(word_length_q)'(layout_total_q * code_width_i);
+      word_row_end_q <= layout_row_end_q;
+      word_counts_q <= layout_counts_q;
+    end
+  end
+
+  // Beat packer
+  logic [AccumBits-1:0] pack_accum_q;
+  logic [FillWidth-1:0] pack_fill_q;
+  logic [PacketLenWidth-1:0] pack_beats_q;
+  logic [AccumBits-1:0] pack_merged;
+  logic [FillWidth-1:0] pack_total;
+  logic beat_push;
+  beat_t beat_push_data;
+  logic record_push;
+
+  always_comb begin
+    pack_merged = pack_accum_q | (AccumBits'(word_bits_q) << pack_fill_q);
+    pack_total = pack_fill_q + FillWidth'(word_length_q);
+    beat_push = 1'b0;
+    record_push = 1'b0;
+    beat_push_data = pack_merged[BeatWidth-1:0];
+    if (word_valid_q) begin
+      if (word_row_end_q) begin
+        beat_push   = (pack_fill_q != '0);
+        record_push = 1'b1;
+      end else begin
+        beat_push = (32'(pack_total) >= BeatWidth);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_accum_q <= '0;
+      pack_fill_q  <= '0;
+      pack_beats_q <= '0;
+    end else if (core_all_clear_i) begin
+      pack_accum_q <= '0;
+      pack_fill_q  <= '0;
+      pack_beats_q <= '0;
+    end else if (word_valid_q) begin
+      if (word_row_end_q) begin
+        pack_accum_q <= '0;
+        pack_fill_q  <= '0;
+        pack_beats_q <= '0;
+      end else if (beat_push) begin
+        pack_accum_q <= pack_merged >> BeatWidth;
+        pack_fill_q  <= pack_total - FillWidth'(BeatWidth);
+        pack_beats_q <= pack_beats_q + 1'b1;
+      end else begin
+        pack_accum_q <= pack_merged;
+        pack_fill_q  <= pack_total;
+      end
+    end
+  end
+
+  // Beat FIFO
+  beat_t beat_fifo_q[BeatDepth];
+  logic [$clog2(BeatDepth)-1:0] beat_write_q;
+  logic [$clog2(BeatDepth)-1:0] beat_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_write_q <= '0;
+      beat_read_q  <= '0;
+      beat_count_q <= '0;
+    end else if (core_all_clear_i) begin
+      beat_write_q <= '0;
+      beat_read_q  <= '0;
+      beat_count_q <= '0;
+    end else begin
+      if (beat_push) begin
+        beat_write_q <= beat_write_q + 1'b1;
+      end
+      if (writer_encoder_beat_pop_i) begin
+        beat_read_q <= beat_read_q + 1'b1;
+      end
+      beat_count_q <= beat_count_q + $bits(
+          beat_count_q
+      )'(beat_push) - $bits(
+          beat_count_q
+      )'(writer_encoder_beat_pop_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_push) begin
+      beat_fifo_q[beat_write_q] <= beat_push_data;
+    end
+  end
+
+  assign encoder_writer_beat_count_o = beat_count_q;
+  assign encoder_writer_beat_o = beat_fifo_q[beat_read_q];
+
+  // Row records
+  counts_t record_counts_q[RecordDepth];
+  logic [PacketLenWidth-1:0] record_beats_q[RecordDepth];
+  logic [$clog2(RecordDepth)-1:0] record_write_q;
+  logic [$clog2(RecordDepth)-1:0] record_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_write_q <= '0;
+      record_read_q  <= '0;
+      record_count_q <= '0;
+    end else if (core_all_clear_i) begin
+      record_write_q <= '0;
+      record_read_q  <= '0;
+      record_count_q <= '0;
+    end else begin
+      if (record_push) begin
+        record_write_q <= record_write_q + 1'b1;
+      end
+      if (writer_encoder_record_pop_i) begin
+        record_read_q <= record_read_q + 1'b1;
+      end
+      record_count_q <= record_count_q + $bits(
+          record_count_q
+      )'(record_push) - $bits(
+          record_count_q
+      )'(writer_encoder_record_pop_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (record_push) begin
+      record_counts_q[record_write_q] <= word_counts_q;
+      record_beats_q[record_write_q]  <= pack_beats_q + PacketLenWidth'(beat_push);
+    end
+  end
+
+  assign encoder_writer_record_valid_o = (record_count_q != '0);
+  assign encoder_writer_counts_o = record_counts_q[record_read_q];
+  assign encoder_writer_data_beats_o = record_beats_q[record_read_q];
+
+  // Items in flight behind the step sequencer
+  always_comb begin
+    inflight_items = InflightWidth'(rank_valid_q) + InflightWidth'(place_valid_q) +
+        InflightWidth'(gap_valid_q) + InflightWidth'(token_valid_q) +
+        InflightWidth'(layout_valid_q) + InflightWidth'(word_valid_q);
+    inflight_row_ends = InflightWidth'(rank_valid_q && rank_row_end_q) +
+        InflightWidth'(place_valid_q && place_row_end_q) +
+        InflightWidth'(gap_valid_q && gap_row_end_q) +
+        InflightWidth'(token_valid_q && token_row_end_q) +
+        InflightWidth'(layout_valid_q && layout_row_end_q) +
+        InflightWidth'(word_valid_q && word_row_end_q);
+  end
+
+  assign idle_walk = !fetch_valid_q && !step_valid_q;
+  assign encoder_idle_o = idle_walk && (inflight_items == '0) && (beat_count_q == '0) &&
+      (record_count_q == '0);
+
+endmodule
