@@ -1,0 +1,252 @@
+/* DPI-C side of the testbench: memory, scenario and expected results */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "esn_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void esn_mem_read_beat(unsigned int addr, uint32_t *data);
+void esn_mem_write_beat(unsigned int addr, const uint32_t *data, unsigned int strb);
+unsigned int esn_mem_resp(unsigned int addr, int is_write);
+int esn_scenario_build(const char *spec, unsigned int seed);
+unsigned int esn_scenario_chain_base(void);
+unsigned int esn_scenario_layers(void);
+unsigned int esn_scenario_fault_beat(void);
+unsigned int esn_expect_reg(unsigned int offset, int *known);
+int esn_scenario_check(void);
+int esn_scenario_check_partial(unsigned int layers_done);
+int esn_scenario_rebase(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#define REPORT_LIMIT 8u
+
+static struct {
+  esn_image *live;
+  esn_image *snapshot;
+  esn_image *expected;
+  esn_scenario scenario;
+  esn_model_result result;
+  esn_fault fault;
+  int model_status;
+} bench;
+
+static esn_image *live_image(void) {
+  if (!bench.live) bench.live = esn_image_new();
+  return bench.live;
+}
+
+/* Memory */
+
+void esn_mem_read_beat(unsigned int addr, uint32_t *data) {
+  uint8_t bytes[16];
+  esn_image_read(live_image(), addr & ~15u, bytes, 16);
+  for (uint32_t word = 0; word < 4u; word++)
+    data[word] = (uint32_t)bytes[4u * word] | (uint32_t)bytes[4u * word + 1u] << 8 |
+                 (uint32_t)bytes[4u * word + 2u] << 16 | (uint32_t)bytes[4u * word + 3u] << 24;
+}
+
+void esn_mem_write_beat(unsigned int addr, const uint32_t *data, unsigned int strb) {
+  for (uint32_t byte = 0; byte < 16u; byte++)
+    if ((strb >> byte) & 1u)
+      esn_image_write8(live_image(), (addr & ~15u) + byte, (uint8_t)(data[byte >> 2] >> (8u * (byte & 3u))));
+}
+
+unsigned int esn_mem_resp(unsigned int addr, int is_write) {
+  if (bench.fault.active && bench.fault.addr == (addr & ~15u) && bench.fault.is_write == (is_write != 0))
+    return bench.fault.resp;
+  return 0;
+}
+
+/* Scenario */
+
+typedef struct {
+  int kind;
+  int layer;
+  uint64_t *beats;
+  size_t count;
+  size_t capacity;
+} beat_list;
+
+static void collect_beat(void *context, int layer, int kind, uint32_t addr, int is_write) {
+  beat_list *list = (beat_list *)context;
+  (void)is_write;
+  if (kind != list->kind || (list->layer >= 0 && layer != list->layer)) return;
+  if (list->count == list->capacity) {
+    list->capacity = list->capacity ? 2u * list->capacity : 1024u;
+    list->beats = (uint64_t *)realloc(list->beats, list->capacity * sizeof(uint64_t));
+  }
+  list->beats[list->count++] = (uint64_t)layer << 32 | addr;
+}
+
+static int by_value(const void *left, const void *right) {
+  uint64_t a = *(const uint64_t *)left, b = *(const uint64_t *)right;
+  return a < b ? -1 : a > b;
+}
+
+/* The n-th distinct beat of a kind, in layer then address order, among beats the block must access */
+static int resolve_fault(const esn_fault_request *request) {
+  beat_list list = {request->kind, request->layer, NULL, 0, 0};
+  esn_model_options options = {NULL, collect_beat, &list, 0};
+  esn_model_result result;
+  esn_image *scratch = esn_image_copy(bench.snapshot);
+  esn_model_run(scratch, bench.scenario.chain_base, &options, &result);
+  esn_model_result_free(&result);
+  esn_image_free(scratch);
+
+  /* A kind drawn from the seed falls back to one every layer has */
+  if (!list.count && request->drawn) {
+    esn_fault_request fallback = *request;
+    fallback.kind = request->is_write ? ESN_ACCESS_OUTPUT : ESN_ACCESS_DESC;
+    fallback.drawn = 0;
+    free(list.beats);
+    return resolve_fault(&fallback);
+  }
+
+  qsort(list.beats, list.count, sizeof(uint64_t), by_value);
+  size_t distinct = 0;
+  for (size_t index = 0; index < list.count; index++)
+    if (!distinct || list.beats[index] != list.beats[distinct - 1u]) list.beats[distinct++] = list.beats[index];
+  if (!distinct) {
+    printf("esn_scenario_build: the block makes no %s access to inject an error on\n",
+           esn_access_name(request->kind));
+    free(list.beats);
+    return -1;
+  }
+  uint64_t chosen = list.beats[(request->index - 1u) % distinct];
+  bench.fault.active = 1;
+  bench.fault.addr = (uint32_t)chosen;
+  bench.fault.is_write = request->is_write;
+  bench.fault.resp = request->resp;
+  printf("esn_scenario_build: %s on %s beat 0x%08x of layer %u\n", request->resp == 3 ? "DECERR" : "SLVERR",
+         esn_access_name(request->kind), (uint32_t)chosen, (uint32_t)(chosen >> 32));
+  free(list.beats);
+  return 0;
+}
+
+static int run_expectation(void) {
+  esn_model_result_free(&bench.result);
+  esn_image_free(bench.expected);
+  bench.expected = esn_image_copy(bench.snapshot);
+  esn_model_options options = {&bench.fault, NULL, NULL, 0};
+  bench.model_status = esn_model_run(bench.expected, bench.scenario.chain_base, &options, &bench.result);
+  if (bench.model_status) printf("esn_scenario: the chain does not end within the layer limit\n");
+  return bench.model_status;
+}
+
+static void drop_scenario(void) {
+  esn_image_free(bench.live);
+  esn_image_free(bench.snapshot);
+  esn_image_free(bench.expected);
+  esn_scenario_free(&bench.scenario);
+  esn_model_result_free(&bench.result);
+  memset(&bench, 0, sizeof bench);
+}
+
+int esn_scenario_build(const char *spec, unsigned int seed) {
+  drop_scenario();
+  if (esn_scenario_generate(spec, seed, live_image(), &bench.scenario)) {
+    printf("esn_scenario_build: bad spec \"%s\"\n", spec ? spec : "");
+    return 1;
+  }
+  bench.snapshot = esn_image_copy(bench.live);
+  if (bench.scenario.fault.active && resolve_fault(&bench.scenario.fault)) return 1;
+  if (run_expectation()) return 1;
+  printf("esn_scenario_build: %u layers, chain at 0x%08x, expect code %u after %u layers\n",
+         bench.scenario.layers, bench.scenario.chain_base, bench.result.err_code, bench.result.layers_done);
+  return 0;
+}
+
+unsigned int esn_scenario_chain_base(void) { return bench.scenario.chain_base; }
+
+unsigned int esn_scenario_layers(void) { return bench.scenario.layers; }
+
+unsigned int esn_scenario_fault_beat(void) { return bench.fault.active ? bench.fault.addr : 0u; }
+
+/* Expected registers */
+
+unsigned int esn_expect_reg(unsigned int offset, int *known) {
+  const esn_model_result *result = &bench.result;
+  uint32_t code = result->err_code;
+  uint32_t value = 0;
+  *known = !bench.model_status;
+  switch (offset & 0xFFCu) {
+    case 0x000: value = 0x45534E01u; break;
+    case 0x008:
+      value = result->stream_err ? 4u : 0u;
+      *known &= result->known_stream;
+      break;
+    case 0x00C:
+      value = (code == 0 ? 1u : 0u) | (code >= 1 && code <= 6 ? 2u : 0u) | (code == 7 ? 4u : 0u) |
+              (result->stream_err ? 8u : 0u);
+      *known &= result->known_stream;
+      break;
+    case 0x014: value = bench.scenario.chain_base; break;
+    case 0x018: value = code; break;
+    case 0x01C:
+      value = result->err_addr;
+      *known &= result->known_err_addr;
+      break;
+    case 0x020:
+      value = result->malformed_rows;
+      *known &= result->known_malformed;
+      break;
+    case 0x024: value = result->layers_done; break;
+    case 0x038:
+      value = (uint32_t)result->events;
+      *known &= result->known_events;
+      break;
+    case 0x03C:
+      value = (uint32_t)(result->events >> 32);
+      *known &= result->known_events;
+      break;
+    case 0x040:
+      value = (uint32_t)result->adds;
+      *known &= result->known_adds;
+      break;
+    case 0x044:
+      value = (uint32_t)(result->adds >> 32);
+      *known &= result->known_adds;
+      break;
+    default: *known = 0; break;
+  }
+  return *known ? value : 0u;
+}
+
+/* Comparison */
+
+static int report(uint32_t mismatches) {
+  if (mismatches)
+    printf("esn_scenario_check: %u bytes differ from the expectation\n", mismatches);
+  else
+    printf("esn_scenario_check: memory matches the expectation\n");
+  return (int)mismatches;
+}
+
+int esn_scenario_check(void) {
+  if (!bench.expected) return report(1);
+  return report(esn_compare_images(live_image(), bench.expected, bench.snapshot, &bench.result.written,
+                                   &bench.scenario.areas, -1, REPORT_LIMIT));
+}
+
+/* After an abort the layer that stopped is undefined and later layers must be untouched */
+int esn_scenario_check_partial(unsigned int layers_done) {
+  if (!bench.expected) return report(1);
+  return report(esn_compare_images(live_image(), bench.expected, bench.snapshot, &bench.result.written,
+                                   &bench.scenario.areas, (int)layers_done, REPORT_LIMIT));
+}
+
+/* Injected errors are disarmed so that the next chain runs clean */
+int esn_scenario_rebase(void) {
+  if (!bench.snapshot) return 1;
+  esn_image_free(bench.snapshot);
+  bench.snapshot = esn_image_copy(live_image());
+  bench.fault.active = 0;
+  return run_expectation();
+}
