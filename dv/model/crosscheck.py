@@ -126,7 +126,7 @@ def encode_packet(channel_codes, code_width):
 
 
 def encode_region(spikes, code_width):
-    """spikes: bool [16, rows, width] -> directory plus packets"""
+    """Directory and packets of one region from spikes [16, rows, width]"""
     rows = spikes.shape[1]
     dir_beats = ceil_div(rows, 4)
     directory = bytearray(dir_beats * BEAT)
@@ -143,7 +143,7 @@ def encode_region(spikes, code_width):
 
 
 def decode_codes(codes, code_width, width):
-    """columns of one channel row, and whether a spike fell at or past the width"""
+    """Columns of one channel row, and whether a spike fell at or past the width"""
     ext = (1 << code_width) - 1
     position = 0
     columns = []
@@ -259,7 +259,7 @@ def unpack_descriptor(memory, addr):
     return layer
 
 
-# Layer evaluation from memory, written from the interface text
+# Layer evaluation from memory
 
 def parse_layer(memory, layer):
     height_out = out_size(layer["h"], layer["k"], layer["s"], layer["p"])
@@ -527,7 +527,7 @@ def make_masks(rng, layer, height_out, width_out, retain, position_retain, junk)
 
 
 def write_input(rng, builder, layer, spikes, extpad, slack, corruptions):
-    """Encode layer 0 spikes [t, c, y, x]; corruptions maps (t, ib, row) to a kind"""
+    """Encode layer 0 spikes [t, c, y, x], corrupting the rows named in corruptions"""
     height, width, code_width = layer["h"], layer["w"], layer["wi"]
     in_blocks = ceil_div(layer["cin"], LANES)
     dir_beats = ceil_div(height, 4)

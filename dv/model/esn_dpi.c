@@ -1,4 +1,4 @@
-/* DPI-C side of the testbench: memory, scenario and expected results */
+/* DPI-C functions for the testbench memory, scenario and expectation */
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -175,7 +175,7 @@ unsigned int esn_expect_reg(unsigned int offset, int *known) {
   const esn_model_result *result = &bench.result;
   uint32_t code = result->err_code;
   uint32_t value = 0;
-  *known = !bench.model_status;
+  *known = bench.expected && !bench.model_status;
   switch (offset & 0xFFCu) {
     case 0x000: value = 0x45534E01u; break;
     case 0x008:

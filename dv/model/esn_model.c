@@ -303,21 +303,21 @@ static int load_tables(layer_state *state) {
   state->membrane = (int32_t **)calloc(state->out_blocks, sizeof(int32_t *));
   for (uint32_t block = 0; block < state->out_blocks; block++) {
     const uint32_t *table = state->rowptr[block];
-    uint32_t total = table[state->out_height];
+    uint32_t entries = table[state->out_height] - table[0];
     size_t positions = (size_t)state->out_height * state->out_width;
-    state->entry_column[block] = (uint32_t *)calloc(total + 1u, sizeof(uint32_t));
-    state->entry_lanes[block] = (uint16_t *)calloc(total + 1u, sizeof(uint16_t));
-    state->membrane[block] = (int32_t *)calloc(((size_t)total + 1u) * LANES, sizeof(int32_t));
+    state->entry_column[block] = (uint32_t *)calloc(entries + 1u, sizeof(uint32_t));
+    state->entry_lanes[block] = (uint16_t *)calloc(entries + 1u, sizeof(uint16_t));
+    state->membrane[block] = (int32_t *)calloc(((size_t)entries + 1u) * LANES, sizeof(int32_t));
     state->position[block] = (int32_t *)malloc(positions * sizeof(int32_t));
     for (size_t index = 0; index < positions; index++) state->position[block][index] = -1;
     for (uint32_t row = 0; row < state->out_height; row++) {
       for (uint32_t ordinal = table[row]; ordinal < table[row + 1]; ordinal++) {
         uint32_t entry = esn_image_read32(state->image, mask_addr(state, block, ordinal));
         uint32_t column = entry & 0x7Fu;
-        state->entry_column[block][ordinal] = column;
-        state->entry_lanes[block][ordinal] = (uint16_t)(entry >> 16) & lane_mask(state, block);
+        state->entry_column[block][ordinal - table[0]] = column;
+        state->entry_lanes[block][ordinal - table[0]] = (uint16_t)(entry >> 16) & lane_mask(state, block);
         if (column < state->out_width)
-          state->position[block][row * state->out_width + column] = (int32_t)ordinal;
+          state->position[block][row * state->out_width + column] = (int32_t)(ordinal - table[0]);
       }
     }
   }
@@ -349,7 +349,7 @@ static void load_weights(layer_state *state) {
   }
 }
 
-/* Input window: decode rows first..last of region (t, ib), checking each row as it is loaded */
+/* Decode rows first..last of one input region, checking each row as it is loaded */
 static void load_window(layer_state *state, uint32_t t, uint32_t in_block, uint32_t first,
                         uint32_t last) {
   const esn_descriptor *desc = &state->desc;
@@ -426,7 +426,7 @@ static uint32_t tile_end(const layer_state *state, uint32_t first_block, uint32_
   return end;
 }
 
-/* One weight block over one tile row: count events and adds, accumulate aligned spikes */
+/* Events, adds and partial sums of one weight block on one tile row */
 static void run_pair_row(layer_state *state, uint32_t slot_block, uint32_t block,
                          const weight_block *weights, uint32_t kernel_x, uint32_t row,
                          uint32_t tile_row, uint32_t window_row) {
@@ -518,14 +518,15 @@ static void run_tile(layer_state *state, uint32_t first_block, uint32_t blocks, 
       const uint32_t *table = state->rowptr[block];
       for (uint32_t row = start; row < end; row++) {
         for (uint32_t ordinal = table[row]; ordinal < table[row + 1]; ordinal++) {
-          uint32_t column = state->entry_column[block][ordinal];
-          uint16_t lanes = state->entry_lanes[block][ordinal];
+          uint32_t slot_entry = ordinal - table[0];
+          uint32_t column = state->entry_column[block][slot_entry];
+          uint16_t lanes = state->entry_lanes[block][slot_entry];
           for (uint32_t lane = 0; lane < LANES; lane++) {
             if (!((lanes >> lane) & 1u)) continue;
             int32_t current = column < state->out_width
                                   ? esn_sat(state->psum[slot][row - start][column][lane], 24)
                                   : 0;
-            int32_t *membrane = &state->membrane[block][(size_t)ordinal * LANES + lane];
+            int32_t *membrane = &state->membrane[block][(size_t)slot_entry * LANES + lane];
             int spike;
             *membrane = esn_lif_step(t ? *membrane : 0, current, desc->leak, (int32_t)desc->threshold,
                                      (int)desc->reset_subtract, &spike);
@@ -591,13 +592,14 @@ static void write_outputs(layer_state *state, esn_area_list *written) {
     for (uint32_t block = 0; block < state->out_blocks; block++) {
       const uint32_t *table = state->rowptr[block];
       uint32_t base = desc->membrane_base + block * desc->membrane_ob_stride;
-      esn_area_add(written, ESN_AREA_MEMBRANE, state->layer, -1, (int)block, base,
-                   32u * table[state->out_height], 0);
+      esn_area_add(written, ESN_AREA_MEMBRANE, state->layer, -1, (int)block, base + 32u * table[0],
+                   32u * (table[state->out_height] - table[0]), 0);
       for (uint32_t ordinal = table[0]; ordinal < table[state->out_height]; ordinal++) {
         uint8_t record[32];
-        uint16_t lanes = state->entry_lanes[block][ordinal];
+        size_t slot_entry = ordinal - table[0];
+        uint16_t lanes = state->entry_lanes[block][slot_entry];
         for (uint32_t lane = 0; lane < LANES; lane++) {
-          int32_t value = ((lanes >> lane) & 1u) ? state->membrane[block][(size_t)ordinal * LANES + lane] : 0;
+          int32_t value = ((lanes >> lane) & 1u) ? state->membrane[block][slot_entry * LANES + lane] : 0;
           record[2u * lane] = (uint8_t)value;
           record[2u * lane + 1u] = (uint8_t)((uint32_t)value >> 8);
         }
@@ -621,7 +623,7 @@ static void write_outputs(layer_state *state, esn_area_list *written) {
   }
 }
 
-/* Areas a layer that stopped part way may have written; their content is not compared */
+/* Areas a stopped layer may have written, left out of the comparison */
 static void mark_undefined(layer_state *state, esn_area_list *written) {
   const esn_descriptor *desc = &state->desc;
   uint32_t region_bytes = (state->out_dir_beats + state->out_height * state->out_packet_bound) * BEAT;
@@ -636,12 +638,14 @@ static void mark_undefined(layer_state *state, esn_area_list *written) {
                      region_bytes, state->out_height);
     if (desc->write_membranes) {
       for (uint32_t block = 0; block < state->out_blocks; block++) {
-        uint32_t entries = 0;
-        for (uint32_t row = 0; row <= state->out_height; row++)
-          if (state->rowptr[block][row] > entries) entries = state->rowptr[block][row];
-        if (entries > MAX_SIZE * MAX_SIZE) entries = MAX_SIZE * MAX_SIZE;
+        uint32_t lowest = 0xFFFFFFFFu, highest = 0;
+        for (uint32_t row = 0; row <= state->out_height; row++) {
+          if (state->rowptr[block][row] < lowest) lowest = state->rowptr[block][row];
+          if (state->rowptr[block][row] > highest) highest = state->rowptr[block][row];
+        }
+        uint32_t entries = highest - lowest > MAX_SIZE * MAX_SIZE ? MAX_SIZE * MAX_SIZE : highest - lowest;
         esn_area_add(written, ESN_AREA_MEMBRANE, state->layer, -1, (int)block,
-                     desc->membrane_base + block * desc->membrane_ob_stride, 32u * entries, 0);
+                     desc->membrane_base + block * desc->membrane_ob_stride + 32u * lowest, 32u * entries, 0);
       }
     }
     if (desc->classifier)

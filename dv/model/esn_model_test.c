@@ -144,8 +144,9 @@ static int16_t membrane_at(const esn_image *image, uint32_t base, uint32_t ordin
                    esn_image_read8(image, base + 32u * ordinal + 2u * lane + 1u) << 8);
 }
 
-/* 1x4 map, one channel, k = 1: spikes at 0 and 2, then at 2, weight 8, leak 1/2, threshold 10 */
-static void test_pointwise(void) {
+/* One-channel 1x4 map with k = 1, spikes at 0 and 2 then at 2, weight 8, leak 1/2, threshold 10.
+   The row pointer table may start past ordinal 0, which moves the membranes. */
+static void test_pointwise(uint32_t first) {
   hand_layer layer;
   hand_init(&layer);
   esn_descriptor *desc = &layer.desc;
@@ -190,9 +191,9 @@ static void test_pointwise(void) {
   esn_image_write(layer.image, 0x20020, beat, 16);
 
   for (uint32_t column = 0; column < 4; column++)
-    esn_image_write32(layer.image, 0x30000 + 4u * column, column | (column == 2 ? 0xFFFFu : 1u) << 16);
-  esn_image_write32(layer.image, 0x38000, 0);
-  esn_image_write32(layer.image, 0x38004, 4);
+    esn_image_write32(layer.image, 0x30000 + 4u * (first + column), column | (column == 2 ? 0xFFFFu : 1u) << 16);
+  esn_image_write32(layer.image, 0x38000, first);
+  esn_image_write32(layer.image, 0x38004, first + 4u);
 
   esn_model_result result;
   esn_model_run(layer.image, layer.desc_addr, NULL, &result);
@@ -207,17 +208,18 @@ static void test_pointwise(void) {
   CHECK(region_entry(layer.image, 0x11000, 0) == (1u | 2u << 24), "t 1 row has one data beat");
   CHECK(esn_image_read8(layer.image, 0x11010) == 1 && esn_image_read8(layer.image, 0x11020) == 2,
         "t 1 spike at column 2 coded as 2");
-  CHECK(membrane_at(layer.image, 0x40000, 0, 0) == 4 && membrane_at(layer.image, 0x40000, 1, 0) == 0 &&
-            membrane_at(layer.image, 0x40000, 2, 0) == 2 && membrane_at(layer.image, 0x40000, 3, 0) == 0,
-        "membranes 4, 0, 2, 0");
-  CHECK(membrane_at(layer.image, 0x40000, 2, 5) == 0, "lanes past C_out are written as zero");
+  CHECK(membrane_at(layer.image, 0x40000, first, 0) == 4 && membrane_at(layer.image, 0x40000, first + 1u, 0) == 0 &&
+            membrane_at(layer.image, 0x40000, first + 2u, 0) == 2 &&
+            membrane_at(layer.image, 0x40000, first + 3u, 0) == 0,
+        "membranes 4, 0, 2, 0 from ordinal %u", first);
+  CHECK(membrane_at(layer.image, 0x40000, first + 2u, 5) == 0, "lanes past C_out are written as zero");
   CHECK(esn_image_read32(layer.image, 0x50000) == 1 && esn_image_read32(layer.image, 0x5003C) == 0,
         "class count of channel 0 is one");
   esn_model_result_free(&result);
   esn_image_free(layer.image);
 }
 
-/* k = 3, s = 2, p = 1 on a 1x4 map with one spike at column 1: the odd alignment counts but adds nothing */
+/* One spike at column 1 of a 1x4 map with k = 3, s = 2, p = 1. The odd alignment counts but adds nothing. */
 static void test_stride_two(void) {
   hand_layer layer;
   hand_init(&layer);
@@ -489,7 +491,7 @@ static void test_generator(void) {
   }
 }
 
-/* DPI side: determinism, comparison, guard bands and injected errors */
+/* DPI determinism, comparison, guard bands and injected errors */
 
 static void write_expected_as_dut(const esn_image *before, const esn_image *after) {
   for (uint32_t page = 0; page < ESN_PAGE_COUNT; page++) {
@@ -589,7 +591,8 @@ static void test_dpi(void) {
 int main(void) {
   test_gap_code();
   test_neuron();
-  test_pointwise();
+  test_pointwise(0);
+  test_pointwise(1000);
   test_stride_two();
   test_windows();
   test_descriptor();

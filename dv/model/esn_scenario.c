@@ -1,4 +1,4 @@
-/* Scenario generator: lays out a layer chain in memory from a spec string and a seed.
+/* Scenario generator for layer chains in memory
 
    A spec is a list of layers separated by ';', each a list of key=value pairs separated by
    spaces. Keys starting with '@' apply to the whole scenario and may stand in any segment.
@@ -364,7 +364,7 @@ static int parse_spec(const char *text, scenario_spec *spec) {
   return status;
 }
 
-/* Layer n reads layer n - 1: derive the input shape and reject what cannot chain */
+/* Derive each input from the previous output and reject what cannot chain */
 static int settle_layers(scenario_spec *spec) {
   for (uint32_t index = 0; index < spec->layer_count; index++) {
     layer_spec *layer = &spec->layers[index];
@@ -430,7 +430,7 @@ static uint32_t allocate(builder *build, uint64_t bytes) {
   return (uint32_t)addr;
 }
 
-/* Areas behind guard bands: a band before the first item and after every item */
+/* Items with a guard band before the first and after each one */
 static uint32_t allocate_guarded(builder *build, int kind, int layer, uint32_t items, uint32_t item_bytes,
                                  uint32_t *stride) {
   *stride = align16(item_bytes) + build->guard;
@@ -770,7 +770,7 @@ int esn_scenario_generate(const char *text, uint32_t seed, esn_image *image, esn
     desc->last = index + 1u == count;
     desc->next = desc->last ? 0u : desc_addrs[index + 1u];
 
-    /* Input regions: layer 0 gets its own, later layers read the previous output */
+    /* Input regions, own for layer 0 and the previous output after it */
     if (index == 0) {
       uint32_t region_bytes = ((layer->height + 3u) / 4u + layer->height *
                                esn_packet_bound(layer->width, layer->in_code_width)) * BEAT;
