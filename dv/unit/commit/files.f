@@ -1,0 +1,5 @@
+rtl/esn_pkg.sv
+rtl/esn_ram_1r1w.sv
+rtl/checkers/esn_ram_1r1w_chk.sv
+rtl/checkers/esn_commit_chk.sv
+rtl/esn_commit.sv
