@@ -56,11 +56,13 @@ void esn_area_describe(const esn_area *area, const esn_image *expected, uint32_t
     return;
   }
   uint32_t offset = addr - area->base;
-  int used = snprintf(text, size, "layer %d %s", area->layer, area_name(area->kind));
-  if (area->t >= 0) used += snprintf(text + used, size - (size_t)used, " t %d", area->t);
+  char owner[48] = "";
+  if (area->t >= 0) snprintf(owner, sizeof owner, " t %d", area->t);
   if (area->block >= 0)
-    used += snprintf(text + used, size - (size_t)used, " %s %d",
-                     area->kind == ESN_AREA_INPUT ? "ib" : "ob", area->block);
+    snprintf(owner + strlen(owner), sizeof owner - strlen(owner), " %s %d",
+             area->kind == ESN_AREA_INPUT ? "ib" : "ob", area->block);
+  int used = snprintf(text, size, "layer %d %s%s", area->layer, area_name(area->kind), owner);
+  if (used < 0 || (size_t)used >= size) return;
 
   if (area->kind == ESN_AREA_OUTPUT) {
     uint32_t dir_beats = (area->rows + 3u) / 4u;
@@ -82,7 +84,7 @@ void esn_area_describe(const esn_area *area, const esn_image *expected, uint32_t
     }
     snprintf(text + used, size - (size_t)used, " past the last packet");
   } else if (area->kind == ESN_AREA_MEMBRANE) {
-    snprintf(text + used, size - (size_t)used, " ordinal %u lane %u", offset / 32u, (offset % 32u) / 2u);
+    snprintf(text + used, size - (size_t)used, " ordinal %u lane %u", area->rows + offset / 32u, (offset % 32u) / 2u);
   } else if (area->kind == ESN_AREA_COUNT) {
     snprintf(text + used, size - (size_t)used, " channel %u", offset / 4u);
   } else if (area->kind == ESN_AREA_GUARD) {

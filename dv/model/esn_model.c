@@ -593,7 +593,7 @@ static void write_outputs(layer_state *state, esn_area_list *written) {
       const uint32_t *table = state->rowptr[block];
       uint32_t base = desc->membrane_base + block * desc->membrane_ob_stride;
       esn_area_add(written, ESN_AREA_MEMBRANE, state->layer, -1, (int)block, base + 32u * table[0],
-                   32u * (table[state->out_height] - table[0]), 0);
+                   32u * (table[state->out_height] - table[0]), table[0]);
       for (uint32_t ordinal = table[0]; ordinal < table[state->out_height]; ordinal++) {
         uint8_t record[32];
         size_t slot_entry = ordinal - table[0];
@@ -645,7 +645,7 @@ static void mark_undefined(layer_state *state, esn_area_list *written) {
         }
         uint32_t entries = highest - lowest > MAX_SIZE * MAX_SIZE ? MAX_SIZE * MAX_SIZE : highest - lowest;
         esn_area_add(written, ESN_AREA_MEMBRANE, state->layer, -1, (int)block,
-                     desc->membrane_base + block * desc->membrane_ob_stride + 32u * lowest, 32u * entries, 0);
+                     desc->membrane_base + block * desc->membrane_ob_stride + 32u * lowest, 32u * entries, lowest);
       }
     }
     if (desc->classifier)

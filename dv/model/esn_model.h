@@ -121,7 +121,7 @@ typedef struct {
   int block;
   uint32_t base;
   uint32_t bytes;
-  uint32_t rows;
+  uint32_t rows; /* output rows, first ordinal of membranes, guarded kind of guard bands */
   int undefined;
 } esn_area;
 
