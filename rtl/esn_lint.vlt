@@ -8,3 +8,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_dma.sv" -match "*m_axi_bid_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_dma.sv" -match "*m_axi_rlast_i*"
 // The checker samples the reset level on the clock to check the AXI outputs during reset
 lint_off -rule SYNCASYNCNET -file "*/checkers/esn_dma_chk.sv"
+// The neuron unit and the encoder read only a few fields of the layer and context structs
+lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'seq_all_cfg_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'commit_neuron_ctx_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_gap_encoder.sv" -match "*'seq_all_cfg_i'*"
+// A row tag carries fields that earlier stages use, and the fire stage reads the rest
+lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'fire_tag'*"
+// The leak product drops its eight fraction bits
+lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'product'*"
+// Run ends are searched in every membrane FIFO entry, so the head's own flag is not read
+lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'membrane_head'*"

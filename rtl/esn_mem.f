@@ -19,6 +19,8 @@ rtl/esn_accum.sv
 rtl/esn_spu.sv
 rtl/esn_commit.sv
 rtl/esn_neuron.sv
+rtl/esn_gap_row_encoder.sv
+rtl/esn_gap_writer.sv
 rtl/esn_gap_encoder.sv
 rtl/esn_group.sv
 rtl/esn_core.sv

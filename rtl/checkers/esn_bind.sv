@@ -62,4 +62,73 @@ module esn_bind;
       .read_issue_weight_i          (u_read.grant_client_s0 >= 3'(RdWeight0))
   );
 
+  bind esn_commit esn_commit_chk u_commit_chk (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .core_all_clear_i          (core_all_clear_i),
+      .sched_group_commit_valid_i(sched_group_commit_valid_i),
+      .sched_group_commit_slot_i (sched_group_commit_slot_i),
+      .group_sched_commit_done_o (group_sched_commit_done_o),
+      .group_spu_commit_valid_o  (group_spu_commit_valid_o),
+      .commit_busy_i             (state_q != CommitIdle),
+      .commit_neuron_valid_o     (commit_neuron_valid_o),
+      .neuron_commit_ready_i     (neuron_commit_ready_i),
+      .commit_neuron_row_valid_o (commit_neuron_row_valid_o),
+      .commit_neuron_ctx_first_o (commit_neuron_ctx_first_o),
+      .commit_neuron_ctx_last_o  (commit_neuron_ctx_last_o),
+      .commit_neuron_row_o       (commit_neuron_row_o),
+      .fifo_count_i              (fifo_count_q),
+      .inflight_i                (inflight)
+  );
+
+  bind esn_neuron esn_neuron_chk u_neuron_chk (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .core_all_clear_i      (core_all_clear_i),
+      .update_valid_i        (accept && commit_neuron_row_valid_i),
+      .read_valid_i          (accept && read_membrane),
+      .update_ordinal_i      (commit_neuron_row_i.ordinal),
+      .write_valid_i         (fire_valid && fire_tag.row_valid),
+      .write_ordinal_i       (fire_tag.row.ordinal),
+      .write_timestep_i      (fire_tag.timestep),
+      .write_first_timestep_i(fire_tag.first_timestep),
+      .encoder_valid_i       (neuron_encoder_valid_o),
+      .encoder_ready_i       (encoder_neuron_ready_i),
+      .encoder_payload_i     ({
+        1'b0,
+        neuron_encoder_row_valid_o,
+        neuron_encoder_ctx_first_o,
+        neuron_encoder_ctx_last_o,
+        neuron_encoder_spike_o
+      }),
+      .req_valid_i           ({neuron_dma_count_req_valid_o, neuron_dma_membrane_req_valid_o}),
+      .req_ready_i           ({dma_neuron_count_req_ready_i, dma_neuron_membrane_req_ready_i}),
+      .req_i                 ({neuron_dma_count_req_o, neuron_dma_membrane_req_o}),
+      .data_valid_i          ({neuron_dma_count_data_valid_o, neuron_dma_membrane_data_valid_o}),
+      .data_ready_i          ({dma_neuron_count_data_ready_i, dma_neuron_membrane_data_ready_i}),
+      .data_i                ({neuron_dma_count_data_o, neuron_dma_membrane_data_o})
+  );
+
+  bind esn_gap_encoder esn_gap_encoder_chk u_gap_encoder_chk (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .core_all_clear_i          (core_all_clear_i),
+      .neuron_encoder_valid_i    (neuron_encoder_valid_i),
+      .encoder_neuron_ready_o    (encoder_neuron_ready_o),
+      .neuron_encoder_ctx_first_i(neuron_encoder_ctx_first_i),
+      .collect_idle_i            (state_q == CollectIdle),
+      .encoder_dma_req_valid_o   (encoder_dma_req_valid_o),
+      .dma_encoder_req_ready_i   (dma_encoder_req_ready_i),
+      .encoder_dma_req_o         (encoder_dma_req_o),
+      .encoder_dma_data_valid_o  (encoder_dma_data_valid_o),
+      .dma_encoder_data_ready_i  (dma_encoder_data_ready_i),
+      .encoder_dma_data_o        (encoder_dma_data_o),
+      .full_i                    (full_q),
+      .release_i                 (release_row),
+      .beat_count_i              (beat_count),
+      .beat_pop_i                (beat_pop),
+      .record_valid_i            (record_valid),
+      .record_pop_i              (record_pop)
+  );
+
 endmodule
