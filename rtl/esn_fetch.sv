@@ -147,7 +147,6 @@ module esn_fetch
   logic [3:0] read_beat_q;
   logic return_valid_q;
   logic [3:0] return_beat_q;
-  logic [NumStreams-1:0][3:0] block_channel_q;
   col_vec_t block_present_q;
   logic ack_q;
   logic ack_ready;
@@ -313,9 +312,6 @@ module esn_fetch
 
   always_ff @(posedge clk_i) begin
     if (return_valid_q && return_beat_q == '0) begin
-      for (int col = 0; col < NumStreams; col++) begin
-        block_channel_q[col] <= header_channel[col][3:0];
-      end
       block_present_q <= header_present;
     end
   end
@@ -427,7 +423,12 @@ module esn_fetch
   pair_job_t jobs_q[JobDepth];
   logic [$clog2(JobDepth)-1:0] job_write_ptr_q;
   logic [$clog2(JobDepth)-1:0] job_read_ptr_q;
+  // The walker starts on a pair as soon as its header is decoded
   pair_job_t job_push;
+  logic job_commit;
+
+  assign job_commit = (return_valid_q && return_beat_q == '0) || null_commit;
+
   pair_job_t job;
   logic job_pop;
 
@@ -435,12 +436,14 @@ module esn_fetch
     job_push.is_null = null_commit;
     job_push.kernel_row = kernel_row_q;
     job_push.kernel_col = kernel_col_q;
-    job_push.present = null_commit ? '0 : block_present_q;
-    job_push.channel = block_channel_q;
+    job_push.present = null_commit ? '0 : header_present;
+    for (int col = 0; col < NumStreams; col++) begin
+      job_push.channel[col] = header_channel[col][3:0];
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pair_commit || null_commit) begin
+    if (job_commit) begin
       jobs_q[job_write_ptr_q] <= job_push;
     end
   end
@@ -455,13 +458,13 @@ module esn_fetch
       job_read_ptr_q <= '0;
       job_count_q <= '0;
     end else begin
-      if (pair_commit || null_commit) begin
+      if (job_commit) begin
         job_write_ptr_q <= job_write_ptr_q + 1'b1;
       end
       if (job_pop) begin
         job_read_ptr_q <= job_read_ptr_q + 1'b1;
       end
-      job_count_q <= job_count_q + 2'(pair_commit || null_commit) - 2'(job_pop);
+      job_count_q <= job_count_q + 2'(job_commit) - 2'(job_pop);
     end
   end
 
@@ -1094,6 +1097,11 @@ module esn_fetch
   logic [BeatIndexWidth-1:0] end_beat;
   sbuf_addr_t start_addr;
 
+  logic cast_step;
+  logic cast_finish;
+
+  assign cast_step   = cast_active_q && (!broadcast_valid || broadcast_grant);
+  assign cast_finish = cast_step && cast_beat_q == cast_last_q;
   assign record_head = record_count_q != '0 && !cast_active_q;
 
   always_comb begin
@@ -1176,18 +1184,19 @@ module esn_fetch
       cast_last_q <= '0;
       cast_addr_q <= '0;
       cast_deliver_q <= '0;
-    end else if (cast_active_q) begin
-      if (!broadcast_valid || broadcast_grant) begin
-        cast_active_q <= cast_beat_q != cast_last_q;
+    end else begin
+      if (cast_step) begin
+        cast_active_q <= !cast_finish;
         cast_beat_q   <= cast_beat_q + 1'b1;
         cast_addr_q   <= ring_add(cast_addr_q, BeatIndexWidth'(1));
       end
-    end else if (record_pop && !record.end_of_pair && deliver != '0) begin
-      cast_active_q <= 1'b1;
-      cast_beat_q <= start_beat;
-      cast_last_q <= end_beat;
-      cast_addr_q <= start_addr;
-      cast_deliver_q <= deliver;
+      if (record_pop && !record.end_of_pair && deliver != '0) begin
+        cast_active_q <= 1'b1;
+        cast_beat_q <= start_beat;
+        cast_last_q <= end_beat;
+        cast_addr_q <= start_addr;
+        cast_deliver_q <= deliver;
+      end
     end
   end
 

@@ -143,6 +143,16 @@ module tb_fetch_env
   int accum_percent;
   int write_percent;
   bit clear_request;
+  int private_rows;
+  int escapes;
+  int shared_beats;
+  int table_reads;
+  int events_emitted;
+  int starved_cycles;
+  longint layer_start;
+  int layer_events;
+  int layer_starved;
+  int layer_reads;
 
   task automatic fail(input string message);
     failures++;
@@ -252,16 +262,24 @@ module tb_fetch_env
     end
   endfunction
 
+  // With skew set, even channels are dense in the upper half of the window and odd channels
+  // only have spikes in its last row, so the merge stalls until the odd streams catch up
   function automatic void make_packet(input int map_width, input int width, input int permil,
                                       input int special, input int error_percent,
-                                      input bit force_empty, ref packet_t packet);
+                                      input bit force_empty, input bit skew, input int row,
+                                      input int row_count, ref packet_t packet);
     int words[16][$];
     int total_bits;
     int position;
     int beats;
     total_bits = 0;
     for (int c = 0; c < 16; c++) begin
-      if (!force_empty) begin
+      if (skew) begin
+        int density;
+        if (c % 2 == 0) density = (2 * row < row_count) ? 600 : 0;
+        else density = (row == row_count - 1) ? 300 : 0;
+        make_codewords(map_width, width, density, 0, 0, words[c]);
+      end else if (!force_empty) begin
         make_codewords(map_width, width, permil, special, error_percent, words[c]);
       end
       total_bits += width * words[c].size();
@@ -294,6 +312,7 @@ module tb_fetch_env
   int layer_stride;
   int layer_pad;
   int layer_code_width;
+  bit layer_skew;
   int out_height;
   int out_width;
   int in_blocks;
@@ -444,7 +463,7 @@ module tb_fetch_env
       bit valid;
       valid = !gen_chance(invalid_percent);
       make_packet(layer_width, layer_code_width, permil, special, error_percent, gen_chance(4),
-                  packet);
+                  layer_skew, i, row_count, packet);
       rows.push_back(packet);
       row_valid.push_back(valid);
       if (valid) size += packet.size();
@@ -501,7 +520,8 @@ module tb_fetch_env
   task automatic run_layer(input int height, input int width, input int channels, input int kernel,
                            input int stride, input int pad, input int code_width, input int permil,
                            input int timesteps, input int passes, input int invalid_percent,
-                           input int special, input int error_percent, input int abort_after);
+                           input int special, input int error_percent, input int abort_after,
+                           input int fixed_rows);
     int context_next;
     int tile_slot;
     int items_made;
@@ -542,6 +562,10 @@ module tb_fetch_env
              $time, SpuIndex, height, width, channels, kernel, stride, pad, code_width, permil,
              resident ? "resident" : "streamed");
     repeat (4) @(posedge clk);
+    layer_start = cycle;
+    layer_events = events_emitted;
+    layer_starved = starved_cycles;
+    layer_reads = read_count;
     context_next = 0;
     tile_slot = 0;
     items_made = 0;
@@ -566,6 +590,9 @@ module tb_fetch_env
         bit last_tile;
         rows = gen_range(
             1, (out_height - first_row < MaxTileRows) ? out_height - first_row : MaxTileRows);
+        if (fixed_rows != 0) begin
+          rows = (out_height - first_row < fixed_rows) ? out_height - first_row : fixed_rows;
+        end
         forever begin
           window_first = (first_row * stride - pad < 0) ? 0 : first_row * stride - pad;
           window_last  = (first_row + rows - 1) * stride - pad + kernel - 1;
@@ -632,6 +659,12 @@ module tb_fetch_env
       end
     end
     wait_quiet();
+    $display(
+        "[%0t] spu%0d   %0d cycles, %0d events (%0.2f per cycle), %0d cycles with a stream dry, %0.2f reads per cycle",
+        $time, SpuIndex, cycle - layer_start, events_emitted - layer_events,
+        real'(events_emitted - layer_events) / real'(cycle - layer_start),
+        starved_cycles - layer_starved,
+        real'(read_count - layer_reads) / real'(cycle - layer_start));
     if (slot_free != '1) fail($sformatf("slots still held after the layer: %h", ~slot_free));
     if (expect_errors != errors_in_layer && seen_errors == pulses_in_layer) begin
       fail("stream errors expected but no error pulse seen");
@@ -808,6 +841,12 @@ module tb_fetch_env
         // Stream error pulses
         if (stream_error) seen_errors++;
 
+        // Coverage of the less common paths
+        private_rows += $countones(u_dut.desc_valid & u_dut.desc_private);
+        if (u_dut.record_pop && u_dut.escape && u_dut.blocked != '0) escapes++;
+        if (read_valid && read_ready && $countones(u_dut.request_mask_q) > 1) shared_beats++;
+        if (read_valid && read_ready && u_dut.request_kind_q == 2'd0) table_reads++;
+
         // Launch: emit only positions that every stream has reached, as the merge does
         for (int col = 0; col < NumStreams; col++) begin
           launch_pops[col] = 0;
@@ -850,7 +889,7 @@ module tb_fetch_env
             end
           end else begin
             int events;
-            events = bus_range(1, IssueWidth);
+            events = (launch_percent == 100) ? IssueWidth : bus_range(1, IssueWidth);
             for (int e = 0; e < events; e++) begin
               bit blocked;
               int least;
@@ -865,7 +904,9 @@ module tb_fetch_env
                   end
                 end
               end
+              if (blocked && e == 0) starved_cycles++;
               if (blocked || least == (1 << 20)) break;
+              events_emitted++;
               for (int col = 0; col < NumStreams; col++) begin
                 stream_entry_t entry;
                 entry = head[col][launch_pops[col]];
@@ -930,25 +971,29 @@ module tb_fetch_env
     int launch;
     int accum;
     int write;
+    int tile_rows;
+    bit skew;
   } layer_t;
 
   // height width cin k s p w density steps passes invalid special error abort, handshake odds
   layer_t layers[] = '{
-      '{32, 32, 32, 3, 1, 1, 4, 100, 2, 1, 3, 3, 0, 0, 70, 80, 60, 80},
-      '{12, 16, 16, 1, 1, 0, 8, 500, 3, 2, 5, 5, 2, 0, 70, 80, 60, 80},
-      '{20, 24, 48, 7, 2, 3, 5, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80},
-      '{24, 20, 36, 3, 2, 0, 6, 300, 1, 1, 5, 10, 3, 0, 70, 80, 60, 80},
-      '{12, 60, 16, 5, 1, 1, 7, 50, 2, 1, 5, 20, 10, 0, 70, 80, 60, 80},
-      '{16, 128, 20, 5, 2, 2, 3, 10, 2, 1, 5, 20, 3, 0, 70, 80, 60, 80},
-      '{8, 10, 160, 5, 1, 2, 4, 150, 3, 1, 5, 5, 2, 0, 70, 80, 60, 80},
-      '{6, 128, 16, 3, 1, 1, 8, 900, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80},
-      '{10, 9, 256, 3, 1, 1, 4, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80},
-      '{3, 5, 7, 3, 2, 1, 3, 300, 4, 2, 10, 10, 5, 0, 70, 80, 60, 80},
-      '{16, 16, 64, 3, 1, 1, 4, 200, 3, 1, 5, 5, 2, 7, 70, 80, 60, 80},
-      '{9, 32, 40, 7, 1, 3, 6, 150, 2, 1, 5, 10, 5, 0, 70, 80, 60, 80},
-      '{14, 40, 32, 5, 2, 1, 5, 120, 2, 1, 5, 10, 5, 0, 30, 30, 20, 40},
-      '{32, 32, 64, 3, 1, 1, 4, 100, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100},
-      '{32, 128, 16, 3, 1, 1, 3, 10, 2, 1, 0, 10, 0, 0, 95, 100, 100, 100}
+      '{32, 32, 32, 3, 1, 1, 4, 100, 2, 1, 3, 3, 0, 0, 70, 80, 60, 80, 0, 0},
+      '{12, 16, 16, 1, 1, 0, 8, 500, 3, 2, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
+      '{20, 24, 48, 7, 2, 3, 5, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
+      '{24, 20, 36, 3, 2, 0, 6, 300, 1, 1, 5, 10, 3, 0, 70, 80, 60, 80, 0, 0},
+      '{12, 60, 16, 5, 1, 1, 7, 50, 2, 1, 5, 20, 10, 0, 70, 80, 60, 80, 0, 0},
+      '{16, 128, 20, 5, 2, 2, 3, 10, 2, 1, 5, 20, 3, 0, 70, 80, 60, 80, 0, 0},
+      '{8, 10, 160, 5, 1, 2, 4, 150, 3, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
+      '{6, 128, 16, 3, 1, 1, 8, 900, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
+      '{10, 9, 256, 3, 1, 1, 4, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
+      '{3, 5, 7, 3, 2, 1, 3, 300, 4, 2, 10, 10, 5, 0, 70, 80, 60, 80, 0, 0},
+      '{16, 16, 64, 3, 1, 1, 4, 200, 3, 1, 5, 5, 2, 7, 70, 80, 60, 80, 0, 0},
+      '{9, 32, 40, 7, 1, 3, 6, 150, 2, 1, 5, 10, 5, 0, 70, 80, 60, 80, 0, 0},
+      '{14, 40, 32, 5, 2, 1, 5, 120, 2, 1, 5, 10, 5, 0, 30, 30, 20, 40, 0, 0},
+      '{32, 32, 64, 3, 1, 1, 4, 100, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 16, 0},
+      '{32, 128, 16, 3, 1, 1, 3, 10, 2, 1, 0, 10, 0, 0, 95, 100, 100, 100, 16, 0},
+      '{16, 32, 16, 3, 1, 1, 8, 0, 2, 1, 0, 0, 0, 0, 90, 90, 90, 90, 12, 1},
+      '{20, 64, 32, 5, 2, 2, 5, 0, 2, 1, 0, 0, 0, 0, 50, 60, 70, 90, 8, 1}
   };
   int only_layer;
 
@@ -979,18 +1024,24 @@ module tb_fetch_env
     if (!$value$plusargs("layer=%d", only_layer)) only_layer = -1;
     foreach (layers[n]) begin
       if (only_layer >= 0 && n != only_layer) continue;
-      ready_percent  = layers[n].ready;
+      ready_percent = layers[n].ready;
       launch_percent = layers[n].launch;
-      accum_percent  = layers[n].accum;
-      write_percent  = layers[n].write;
+      accum_percent = layers[n].accum;
+      write_percent = layers[n].write;
+      layer_skew = layers[n].skew;
       run_layer(layers[n].height, layers[n].width, layers[n].channels, layers[n].kernel,
                 layers[n].stride, layers[n].pad, layers[n].code_width, layers[n].permil,
                 layers[n].timesteps, layers[n].passes, layers[n].invalid, layers[n].special,
-                layers[n].error, layers[n].abort_after);
+                layers[n].error, layers[n].abort_after, layers[n].tile_rows);
     end
     wait_quiet();
     $display("[%0t] spu%0d: %0d items, %0d pairs, %0d positions, %0d reads, %0d stream errors",
              $time, SpuIndex, items_acked, pairs_seen, positions_seen, read_count, seen_errors);
+    $display("[%0t] spu%0d: %0d private rows, %0d escapes, %0d shared beats, %0d table reads",
+             $time, SpuIndex, private_rows, escapes, shared_beats, table_reads);
+    if (private_rows == 0 || escapes == 0 || shared_beats == 0) begin
+      fail("a dispatch path was never exercised");
+    end
     done = 1'b1;
   end
 
