@@ -228,7 +228,8 @@ region. Input region ``(t, ib)`` starts at
 A region starts with the row directory, ``D = ceil(H / 4)`` beats holding one
 32-bit entry per row (four per beat, row 0 in bits [31:0]). An entry holds
 the row packet's beat offset from the region start in bits [23:0] and its
-length in beats in bits [31:24]. Packets follow the directory.
+length in beats in bits [31:24]. Packets follow the directory. The block writes
+the entries past the last row in the directory's last beat as zero.
 
 A row packet is a header beat holding sixteen 8-bit codeword counts (byte
 ``c`` for channel ``c`` of the block) followed by the codewords of channel 0,
@@ -272,7 +273,10 @@ is loaded it is checked, and a row that fails is taken as empty (no spikes),
 
 A spike decoded at a column of ``W_in`` or more is dropped together with every
 later codeword of that channel in that row, and ``STATUS.STREAM_ERR`` and
-``IRQ_STATUS.STREAM`` are set. ``MALFORMED_ROWS`` does not count these.
+``IRQ_STATUS.STREAM`` are set. ``MALFORMED_ROWS`` does not count these. A
+channel's row is decoded only by a pair (see Registers) that has the channel
+as a present column and feeds that row, so a bad residual in a channel or row
+that no pair reads is not reported.
 
 Weight blocks
 ~~~~~~~~~~~~~
@@ -423,7 +427,7 @@ channel is below ``C_in``. For each output row ``r`` of the tile whose input
 row ``y = r * s - p + ky`` lies in the map, the pair's aligned events are the
 distinct input columns ``x`` at which at least one present column has a
 spike in row ``y`` (of a row that passed its checks, and below ``W_in``) and
-for which ``u = x + p - kx`` is at least 0, even when ``s = 2``, and
+for which ``u = x + p - kx`` is at least 0, ``u`` is even when ``s = 2`` and
 ``u >> (s - 1)`` is below ``W_out``. ``EVENTS`` counts them over the whole
 chain. When the event's output position ``(r, u >> (s - 1))`` has a mask
 entry, ``ADDS`` grows by the number of present columns with a spike at

@@ -165,6 +165,7 @@ def load_window(memory, region, first, last, height, width, code_width):
     bound = packet_bound(width, code_width)
     region_beats = dir_beats + height * bound
     maps = np.zeros((LANES, last - first + 1, width), dtype=bool)
+    residual = np.zeros((LANES, last - first + 1), dtype=bool)
     malformed = 0
     stream = False
     previous_end = 0
@@ -190,9 +191,9 @@ def load_window(memory, region, first, last, height, width, code_width):
             codes = [(value >> (bit + index * code_width)) & ext_mask for index in range(counts[lane])]
             bit += counts[lane] * code_width
             columns, overflow = decode_codes(codes, code_width, width)
-            stream |= overflow
+            residual[lane, row - first] = overflow
             maps[lane, row - first, columns] = True
-    return maps, malformed, stream
+    return maps, residual, malformed, stream
 
 
 def decode_region_strict(memory, region, rows, width, code_width):
@@ -367,7 +368,8 @@ def evaluate_layer(memory, layer, counters):
                 window = np.zeros((in_blocks * LANES, height, width), dtype=bool)
                 for in_block in range(in_blocks):
                     region = layer["in_base"] + t * layer["in_t_stride"] + in_block * layer["in_ib_stride"]
-                    maps, malformed, stream = load_window(memory, region, low, high, height, width, layer["wi"])
+                    maps, residual, malformed, stream = load_window(memory, region, low, high, height, width,
+                                                                    layer["wi"])
                     counters["malformed"] += malformed
                     counters["stream"] |= stream
                     window[in_block * LANES:(in_block + 1) * LANES, low:high + 1] = maps
@@ -379,11 +381,13 @@ def evaluate_layer(memory, layer, counters):
                             if not present:
                                 continue
                             aligned = columns + pad - kernel_x
-                            in_range = (aligned >= 0) & ((aligned >> (stride - 1)) < width_out)
+                            in_range = (aligned >= 0) & (aligned % stride == 0) & \
+                                ((aligned >> (stride - 1)) < width_out)
                             for row in range(start, end):
                                 y = row * stride - pad + kernel_y
                                 if not 0 <= y < height:
                                     continue
+                                counters["stream"] |= bool(residual[present, y - low].any())
                                 hits = maps[present, y - low] & in_range
                                 events = hits.any(axis=0)
                                 counters["events"] += int(events.sum())

@@ -221,6 +221,7 @@ typedef struct {
   uint64_t *class_counts;
 
   uint64_t window[LANES][MAX_SIZE][2];
+  uint8_t residual[LANES][MAX_SIZE];
   int32_t psum[PASS_BLOCKS][TILE_ROWS][MAX_SIZE][LANES];
 
   uint64_t events, adds;
@@ -360,8 +361,10 @@ static void load_window(layer_state *state, uint32_t t, uint32_t in_block, uint3
 
   for (uint32_t row = first; row <= last; row++) {
     uint32_t slot = row - first;
-    for (uint32_t channel = 0; channel < LANES; channel++)
+    for (uint32_t channel = 0; channel < LANES; channel++) {
       state->window[channel][slot][0] = state->window[channel][slot][1] = 0;
+      state->residual[channel][slot] = 0;
+    }
 
     access_beat(state, ESN_ACCESS_INPUT, region + 4u * row, 0);
     uint32_t entry = esn_image_read32(state->image, region + 4u * row);
@@ -398,9 +401,9 @@ static void load_window(layer_state *state, uint32_t t, uint32_t in_block, uint3
     for (uint32_t channel = 0; channel < LANES; channel++) {
       for (uint32_t index = 0; index < counts[channel]; index++, bit += desc->in_code_width)
         codewords[index] = esn_get_bits(data, bit, desc->in_code_width);
-      if (esn_decode_channel(codewords, counts[channel], desc->in_code_width, desc->in_width,
-                             state->window[channel][slot]))
-        state->stream_err = 1;
+      /* A residual past the row end is only seen by a decoder that reads this channel */
+      state->residual[channel][slot] = (uint8_t)(esn_decode_channel(
+          codewords, counts[channel], desc->in_code_width, desc->in_width, state->window[channel][slot]) != 0);
     }
   }
 }
@@ -432,6 +435,9 @@ static void run_pair_row(layer_state *state, uint32_t slot_block, uint32_t block
                          uint32_t tile_row, uint32_t window_row) {
   const esn_descriptor *desc = &state->desc;
   uint32_t shift = desc->stride - 1u;
+  for (uint32_t column = 0; column < weights->columns; column++)
+    if (state->residual[weights->channel[column]][window_row]) state->stream_err = 1;
+
   int lowest = (int)kernel_x - (int)desc->pad;
   int highest = (int)(state->out_width * desc->stride) - 1 + (int)kernel_x - (int)desc->pad;
   if (lowest < 0) lowest = 0;
@@ -439,7 +445,8 @@ static void run_pair_row(layer_state *state, uint32_t slot_block, uint32_t block
   if (highest < lowest) return;
 
   uint64_t range[2] = {0, 0};
-  for (int column = lowest; column <= highest; column++) range[column >> 6] |= 1ull << (column & 63);
+  for (int column = lowest; column <= highest; column++)
+    if (!((column + (int)desc->pad - (int)kernel_x) & (int)shift)) range[column >> 6] |= 1ull << (column & 63);
 
   uint64_t any[2] = {0, 0};
   for (uint32_t column = 0; column < weights->columns; column++) {
@@ -462,7 +469,6 @@ static void run_pair_row(layer_state *state, uint32_t slot_block, uint32_t block
         uint32_t out_x = aligned >> shift;
         if (position[out_x] >= 0)
           state->adds += (uint64_t)__builtin_popcount(lanes[position[out_x]]);
-        if (aligned & shift) continue;
         int32_t *sum = state->psum[slot_block][tile_row][out_x];
         for (uint32_t lane = 0; lane < LANES; lane++) sum[lane] += weights->weight[column][lane];
       }

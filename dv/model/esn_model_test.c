@@ -219,7 +219,7 @@ static void test_pointwise(uint32_t first) {
   esn_image_free(layer.image);
 }
 
-/* One spike at column 1 of a 1x4 map with k = 3, s = 2, p = 1. The odd alignment counts but adds nothing. */
+/* One spike at column 1 of a 1x4 map with k = 3, s = 2, p = 1. The odd alignment (kx = 1) is no event. */
 static void test_stride_two(void) {
   hand_layer layer;
   hand_init(&layer);
@@ -262,7 +262,7 @@ static void test_stride_two(void) {
 
   esn_model_result result;
   esn_model_run(layer.image, layer.desc_addr, NULL, &result);
-  CHECK(result.events == 3 && result.adds == 3, "stride 2 events %llu adds %llu", (unsigned long long)result.events,
+  CHECK(result.events == 2 && result.adds == 2, "stride 2 events %llu adds %llu", (unsigned long long)result.events,
         (unsigned long long)result.adds);
   CHECK(membrane_at(layer.image, 0x40000, 0, 0) == 6 && membrane_at(layer.image, 0x40000, 1, 0) == 4,
         "stride 2 currents %d and %d", membrane_at(layer.image, 0x40000, 0, 0),
