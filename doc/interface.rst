@@ -213,7 +213,10 @@ Every address and stride must be a multiple of 16. The descriptor is checked
 before the layer makes any other access. A field outside its range, a
 consistency failure (``H_in + 2p < k``, ``W_in + 2p < k``, ``H_out`` or
 ``W_out`` above 128) or a misaligned address stops the chain with the error
-code of the table below and no data access for that layer. Input blocks are
+code of the table below and no data access for that layer. When several
+checks fail, the lowest code is reported. Every address and stride is
+checked whether or not the layer uses it, except ``next`` when ``last`` is
+set. Input blocks are
 ``ib = 0 .. n_ib - 1`` with ``n_ib = ceil(C_in / 16)``, output blocks
 ``ob = 0 .. n_ob - 1`` with ``n_ob = ceil(C_out / 16)``.
 
