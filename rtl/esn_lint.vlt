@@ -18,3 +18,14 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'fire_tag'*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'product'*"
 // Run ends are searched in every membrane FIFO entry, so the head's own flag is not read
 lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'membrane_head'*"
+// The accumulator needs only the tile slot, ordinal and lanes of a mask entry
+lint_off -rule UNUSEDSIGNAL -file "*/esn_accum.sv" -match "*mbuf_accum_entry_i*"
+// The tile slot is carried to the write stage for the bound checker only
+lint_off -rule UNUSEDSIGNAL -file "*/esn_accum.sv" -match "*s4_bundle_q*"
+// The mask filter port list carries the layer configuration for uniformity, the index needs none of it
+lint_off -rule UNUSEDSIGNAL -file "*/esn_mask_filter.sv" -match "*seq_all_cfg_i*"
+// The mask filter keeps no lane masks
+lint_off -rule UNUSEDSIGNAL -file "*/esn_mask_filter.sv" -match "*mbuf_filter_entry_i*"
+// The accumulator and mask filter checkers disable their properties on the reset level
+lint_off -rule SYNCASYNCNET -file "*/checkers/esn_accum_chk.sv"
+lint_off -rule SYNCASYNCNET -file "*/checkers/esn_mask_filter_chk.sv"

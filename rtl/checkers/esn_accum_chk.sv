@@ -1,0 +1,153 @@
+// Checks on the accumulator: lane gating, sweep, bank ownership and handshakes
+module esn_accum_chk
+  import esn_pkg::*;
+#(
+    parameter  int unsigned StageCount = 5,
+    localparam int unsigned RowWidth   = $clog2(PsumSubBankRows)
+) (
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input logic                                           core_all_clear_i,
+    input logic                                           mbuf_accum_entry_valid_i,
+    input logic                                           entry_tile_slot,
+    input ordinal_t                                       entry_ordinal,
+    input lane_mask_t                                     entry_lanes,
+    input logic                                           filter_accum_valid_i,
+    input logic                                           accum_filter_ready_o,
+    input logic          [  IssueWidth-1:0]               filter_accum_event_valid_i,
+    input psum_event_t   [  IssueWidth-1:0]               filter_accum_event_i,
+    input logic                                           filter_accum_pair_end_i,
+    input pair_tag_t                                      filter_accum_tag_i,
+    input logic                                           fetch_accum_weights_valid_i,
+    input logic                                           accum_fetch_weights_ready_o,
+    input pair_weights_t                                  fetch_accum_weights_i,
+    input logic                                           group_accum_commit_valid_i,
+    input ctx_slot_t                                      commit_ctx_slot,
+    input logic                                           sweep_busy,
+    input logic                                           issue,
+    input logic          [             3:0]               queue_count_q,
+    input logic          [             1:0]               push_count,
+    input logic                                           s1_tile_slot,
+    input logic          [PsumSubBanks-1:0]               s1_way_valid,
+    input logic          [PsumSubBanks-1:0][RowWidth-1:0] s1_way_row,
+    input lane_mask_t    [PsumSubBanks-1:0]               psum_read_enable,
+    input logic                                           s4_tile_slot,
+    input logic          [PsumSubBanks-1:0]               s4_way_valid,
+    input logic          [PsumSubBanks-1:0][RowWidth-1:0] s4_way_row,
+    input lane_mask_t    [PsumSubBanks-1:0]               psum_write_enable,
+    input logic          [  StageCount-1:0]               stage_valid,
+    input ctx_slot_t     [  StageCount-1:0]               stage_ctx_slot
+);
+
+  // Shadow of the lane-mask store
+  lane_mask_t shadow_lanes_q[NumTileSlots][MaxTileEntries];
+  logic [NumTileSlots-1:0][MaxTileEntries-1:0] shadow_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_known_q <= '0;
+    end else if (mbuf_accum_entry_valid_i) begin
+      shadow_known_q[entry_tile_slot][entry_ordinal] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mbuf_accum_entry_valid_i) begin
+      shadow_lanes_q[entry_tile_slot][entry_ordinal] <= entry_lanes;
+    end
+  end
+
+  // A pruned lane never touches its buffer
+  for (genvar way = 0; way < PsumSubBanks; way++) begin : gen_way
+    ordinal_t read_ordinal;
+    ordinal_t write_ordinal;
+    assign read_ordinal  = {s1_way_row[way], 2'(way)};
+    assign write_ordinal = {s4_way_row[way], 2'(way)};
+
+    pruned_lane_not_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !s1_way_valid[way] || (shadow_known_q[s1_tile_slot][read_ordinal]
+        && (psum_read_enable[way] & ~shadow_lanes_q[s1_tile_slot][read_ordinal]) == '0))
+    else
+      $error(
+          "read of pruned lanes %h at ordinal %0d (tile %0d known %0d lanes %h)",
+          psum_read_enable[way],
+          read_ordinal,
+          s1_tile_slot,
+          shadow_known_q[s1_tile_slot][read_ordinal],
+          shadow_lanes_q[s1_tile_slot][read_ordinal]
+      );
+
+    pruned_lane_not_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !s4_way_valid[way] || (shadow_known_q[s4_tile_slot][write_ordinal]
+        && (psum_write_enable[way] & ~shadow_lanes_q[s4_tile_slot][write_ordinal]) == '0))
+    else $error("write of pruned lanes %h at ordinal %0d", psum_write_enable[way], write_ordinal);
+
+    idle_way_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (s1_way_valid[way] || psum_read_enable[way] == '0)
+        && (s4_way_valid[way] || psum_write_enable[way] == '0));
+  end
+
+  // No accumulate while the banks are swept
+  no_accumulate_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !sweep_busy || (!issue && psum_read_enable == '0 && psum_write_enable == '0));
+
+  // Commit and accumulate never share a bank
+  logic [NumContexts-1:0] bank_in_flight;
+
+  always_comb begin
+    bank_in_flight = '0;
+    for (int stage = 0; stage < StageCount; stage++) begin
+      if (stage_valid[stage]) begin
+        bank_in_flight[stage_ctx_slot[stage]] = 1'b1;
+      end
+    end
+  end
+
+  commit_bank_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !group_accum_commit_valid_i || !bank_in_flight[commit_ctx_slot])
+  else $error("commit of context %0d while it accumulates", commit_ctx_slot);
+
+  no_commit_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(sweep_busy && group_accum_commit_valid_i));
+
+  // Event queue room
+  queue_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(filter_accum_valid_i && accum_filter_ready_o) || queue_count_q + 4'(push_count) <= 4'd8);
+
+  // Handshakes hold until taken
+  filter_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      filter_accum_valid_i && !accum_filter_ready_o |=> filter_accum_valid_i);
+
+  filter_data_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      filter_accum_valid_i && !accum_filter_ready_o |=>
+      $stable(
+      filter_accum_event_valid_i
+  ) && $stable(
+      filter_accum_event_i
+  ) && $stable(
+      filter_accum_pair_end_i
+  ) && $stable(
+      filter_accum_tag_i
+  ));
+
+  weights_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      fetch_accum_weights_valid_i && !accum_fetch_weights_ready_o |=> fetch_accum_weights_valid_i);
+
+  weights_data_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      fetch_accum_weights_valid_i && !accum_fetch_weights_ready_o |=>
+      $stable(
+      fetch_accum_weights_i
+  ));
+
+endmodule
