@@ -1,9 +1,7 @@
-// Ordered commit of one context: psum rows of both SPUs reduced by mask-entry ordinal.
-// The unit keeps the tile's mask entries per tile slot and, for an offered context, walks the
-// ordinals in order, reads both SPUs' psum rows with the entry's lanes and adds them with 24-bit
-// saturation. Psum reads cannot be stalled, so an ordinal is only issued when the output FIFO has
-// room for its row. Every context, even one without entries, leaves as a run of beats marked
-// first and last, which lets the neuron unit and the encoder see where it starts and ends.
+// Ordered commit of a context: we walk the mask-entry ordinals, read both SPUs' psum rows with
+// the entry's lanes and add them with 24-bit saturation. Psum reads cannot be stalled, so an
+// ordinal is issued only when the output FIFO has room for its row. Every context, even an empty
+// one, leaves as a run of beats flagged first and last so the neuron unit and encoder can frame it.
 module esn_commit
   import esn_pkg::*;
 #(

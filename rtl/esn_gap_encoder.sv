@@ -1,8 +1,7 @@
-// Output packet encoder of a group: spike rows in, gap-coded packets and directory out.
-// Spike rows of a context arrive in (row, column) order and are collected into one of two row
-// bitmaps. A row is closed when a later row or the end of the context shows up, so rows without
-// entries still get their empty packet. Closed bitmaps go to the row encoder and the writer
-// places the packets of every timestep region one after the other behind the directory.
+// Output packet encoder of a group. Spike rows arrive in (row, column) order and we collect them
+// into one of two row bitmaps, closing a row when a later row or the end of the context shows up,
+// so rows without entries still get their empty packet. The row encoder codes closed bitmaps and
+// the writer appends the packets of each timestep region behind its directory.
 module esn_gap_encoder
   import esn_pkg::*;
 (

@@ -1,8 +1,7 @@
-// Gap coder for one row bitmap of up to 16 channels, producing packet data beats and counts.
-// The bitmap holds channel c at bit c * stride, with a stride of 32, 64 or 128 columns, and is
-// walked in 64-bit chunks, skipping empty ones. Each cycle takes up to eight spikes of a chunk,
-// turns them into gap tokens (EXT run plus residual) and packs the codewords into 128-bit beats.
-// The data beats and a per-row record of counts and beat total wait in FIFOs for the writer.
+// Gap coder for one row bitmap of up to 16 channels (channel c at bit c * stride, stride 32, 64
+// or 128). We walk the bitmap in 64-bit chunks, skip empty ones and take up to eight spikes per
+// cycle, each becoming an EXT run plus a residual. Codewords are packed into 128-bit beats, which
+// wait in a FIFO with a per-row record of counts and beat total for the writer.
 module esn_gap_row_encoder
   import esn_pkg::*;
 #(

@@ -1,8 +1,7 @@
-// Packet and directory writer of the gap encoder, one DMA write client.
-// Rows are written in order. A packet whose data fits the beat FIFO goes out as one request,
-// header first. A longer one is sent in 16-beat data requests as the FIFO fills, and its header
-// follows once the counts are known. Directory entries of a context are kept and written
-// together, with strobes, after its last row.
+// Packet and directory writer of the gap encoder. A packet whose data fits the beat FIFO goes out
+// as one request, header first. A longer one leaves in 16-beat data requests as the FIFO fills,
+// and its header follows once the counts are known. Directory entries of a context are kept and
+// written together, with strobes, after its last row.
 module esn_gap_writer
   import esn_pkg::*;
 #(

@@ -1,8 +1,7 @@
-// LIF update of the committed rows, membrane store, final membrane and class count writes.
-// Membranes are kept by ordinal and only retained lanes are read or written. A row takes four
-// stages (read, leak multiply, charge, fire) and is held at the input while its ordinal is still
-// being updated by an earlier timestep, because forwarding does not close at speed. Rows enter
-// only when every output FIFO has room for them, so the pipeline itself never stalls.
+// LIF update of committed rows, with the membrane store and the final membrane and class count
+// writes. A row takes four stages (read, leak multiply, charge, fire), and we hold it at the input
+// while its ordinal is still being updated by the previous timestep, because forwarding does not
+// close at speed. Rows enter only when every output FIFO has room, so the pipeline never stalls.
 module esn_neuron
   import esn_pkg::*;
 #(
