@@ -29,3 +29,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_mask_filter.sv" -match "*mbuf_filter_en
 // The accumulator and mask filter checkers disable their properties on the reset level
 lint_off -rule SYNCASYNCNET -file "*/checkers/esn_accum_chk.sv"
 lint_off -rule SYNCASYNCNET -file "*/checkers/esn_mask_filter_chk.sv"
+// APB address bits [1:0] are ignored by the register map
+lint_off -rule UNUSEDSIGNAL -file "*/esn_regs.sv" -match "*'apb_paddr_i'*"
+// Reserved descriptor bits and words 18 to 31 are read but ignored
+lint_off -rule UNUSEDSIGNAL -file "*/esn_seq.sv" -match "*'word*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_seq.sv" -match "*'desc_q'*"
+// The tiler reads only the layer fields that shape the work order
+lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cur_q'*"

@@ -1,0 +1,2 @@
+rtl/esn_pkg.sv
+rtl/esn_regs.sv

@@ -1,0 +1,590 @@
+// Register file unit test: APB timing, register map, START and ABORT, counters
+module tb_regs;
+  import esn_pkg::*;
+
+  localparam int unsigned Seed = 32'h4E55_0002;
+  localparam longint unsigned WatchdogCycles = 20_000_000;
+  // Busy cycles at the largest add rate needed to carry ADDS into its high word
+  localparam int unsigned WrapCycles = 8_400_000;
+  localparam int unsigned MaxAdds = 64;
+
+  // Register offsets from the register table
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrCtrl = 12'h004;
+  localparam logic [11:0] AddrStatus = 12'h008;
+  localparam logic [11:0] AddrIrqStatus = 12'h00C;
+  localparam logic [11:0] AddrIrqEnable = 12'h010;
+  localparam logic [11:0] AddrChainBase = 12'h014;
+  localparam logic [11:0] AddrErrCode = 12'h018;
+  localparam logic [11:0] AddrErrAddr = 12'h01C;
+  localparam logic [11:0] AddrMalformed = 12'h020;
+  localparam logic [11:0] AddrLayersDone = 12'h024;
+  localparam logic [11:0] AddrCyclesLo = 12'h030;
+  localparam logic [11:0] AddrCyclesHi = 12'h034;
+  localparam logic [11:0] AddrEventsLo = 12'h038;
+  localparam logic [11:0] AddrEventsHi = 12'h03C;
+  localparam logic [11:0] AddrAddsLo = 12'h040;
+  localparam logic [11:0] AddrAddsHi = 12'h044;
+  localparam logic [11:0] AddrSpuBusy0 = 12'h060;
+
+  localparam logic [31:0] IrqDone = 32'h1;
+  localparam logic [31:0] IrqError = 32'h2;
+  localparam logic [31:0] IrqAborted = 32'h4;
+  localparam logic [31:0] IrqStream = 32'h8;
+  localparam logic [31:0] IrqAll = 32'h1F;
+
+  logic clk;
+  logic rst_n;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+  logic start;
+  logic abort;
+  addr_t chain_base;
+  logic busy;
+  logic flushing;
+  logic done;
+  logic error;
+  err_code_e error_code;
+  addr_t error_addr;
+  logic layer_done;
+  logic malformed;
+  logic [NumSpus-1:0] stream_error;
+  logic [NumSpus-1:0][1:0] events;
+  logic [NumSpus-1:0][6:0] adds;
+  logic [NumSpus-1:0] spu_busy;
+
+  esn_regs dut (
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .apb_psel_i               (psel),
+      .apb_penable_i            (penable),
+      .apb_pwrite_i             (pwrite),
+      .apb_paddr_i              (paddr),
+      .apb_pwdata_i             (pwdata),
+      .apb_pstrb_i              (pstrb),
+      .apb_pready_o             (pready),
+      .apb_prdata_o             (prdata),
+      .apb_pslverr_o            (pslverr),
+      .irq_o                    (irq),
+      .regs_seq_start_o         (start),
+      .regs_seq_abort_o         (abort),
+      .regs_seq_chain_base_o    (chain_base),
+      .seq_regs_busy_i          (busy),
+      .seq_regs_flushing_i      (flushing),
+      .seq_regs_done_i          (done),
+      .seq_regs_error_i         (error),
+      .seq_regs_error_code_i    (error_code),
+      .seq_regs_error_addr_i    (error_addr),
+      .seq_regs_layer_done_i    (layer_done),
+      .sbuf_regs_malformed_row_i(malformed),
+      .spu_regs_stream_error_i  (stream_error),
+      .spu_regs_events_i        (events),
+      .spu_regs_adds_i          (adds),
+      .spu_regs_busy_i          (spu_busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  int unsigned errors;
+  int unsigned checks;
+  longint unsigned cycle;
+  int unsigned start_pulses;
+  int unsigned abort_pulses;
+
+  // Reference counters, updated with what the DUT samples at each edge
+  longint unsigned ref_cycles;
+  longint unsigned ref_events;
+  longint unsigned ref_adds;
+  longint unsigned ref_spu_busy[NumSpus];
+  int unsigned ref_malformed;
+  int unsigned ref_layers;
+  logic random_traffic;
+  logic max_adds;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void expect_eq(string what, logic [31:0] actual, logic [31:0] expected);
+    checks++;
+    if (actual !== expected) fail($sformatf("%s = %08h, expected %08h", what, actual, expected));
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (start) start_pulses++;
+    if (abort) abort_pulses++;
+    if (!rst_n) begin
+      if (pready !== 1'b0) fail("pready high in reset");
+      if (irq !== 1'b0) fail("irq high in reset");
+    end
+    if (rst_n && busy) begin
+      ref_cycles++;
+      for (int spu = 0; spu < NumSpus; spu++) begin
+        ref_events += events[spu];
+        ref_adds += adds[spu];
+        if (spu_busy[spu]) ref_spu_busy[spu]++;
+      end
+    end
+    if (rst_n && malformed) ref_malformed++;
+    if (rst_n && layer_done) ref_layers++;
+    if (rst_n && start) begin
+      ref_malformed = 0;
+      ref_layers = 0;
+      ref_cycles = 0;
+      ref_events = 0;
+      ref_adds = 0;
+      for (int spu = 0; spu < NumSpus; spu++) ref_spu_busy[spu] = 0;
+    end
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL tb_regs: watchdog");
+      $fatal(1);
+    end
+  end
+
+  // SPU traffic, changed at the falling edge
+  always @(negedge clk) begin
+    for (int spu = 0; spu < NumSpus; spu++) begin
+      if (max_adds) begin
+        events[spu] <= 2'd3;
+        adds[spu] <= 7'(MaxAdds);
+        spu_busy[spu] <= 1'b1;
+      end else if (random_traffic) begin
+        events[spu] <= 2'($urandom_range(0, 3));
+        adds[spu] <= 7'($urandom_range(0, MaxAdds));
+        spu_busy[spu] <= 1'($urandom);
+      end else begin
+        events[spu] <= '0;
+        adds[spu] <= '0;
+        spu_busy[spu] <= 1'b0;
+      end
+    end
+  end
+
+  // Hardware events placed in one access cycle of the next transfer
+  int unsigned hook_cycle;
+
+  task automatic apply_hook(input logic on);
+    if (hook_cycle != 0) begin
+      done <= on;
+      stream_error <= on ? 8'h20 : 8'h00;
+    end
+  endtask
+
+  // APB master; pready must be low in the first access cycle and high in the second
+  task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= data;
+    pstrb <= strb;
+    @(negedge clk);
+    penable <= 1'b1;
+    apply_hook(hook_cycle == 1);
+    if (pready !== 1'b0) fail($sformatf("pready in first access cycle at %03h", addr));
+    @(negedge clk);
+    apply_hook(hook_cycle == 2);
+    if (pready !== 1'b1) fail($sformatf("pready missing in second access cycle at %03h", addr));
+    rdata = prdata;
+    err = pslverr;
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    pwdata <= $urandom;
+    @(negedge clk);
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    logic err;
+    apb(1'b1, addr, data, 4'hF, unused, err);
+    checks++;
+    if (err !== 1'b0) fail($sformatf("pslverr on write to %03h", addr));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
+    logic err;
+    apb(1'b0, addr, 32'h0, 4'h0, data, err);
+    checks++;
+    if (err !== 1'b0) fail($sformatf("pslverr on read of %03h", addr));
+  endtask
+
+  task automatic check_reg(input string name, input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] value;
+    read_reg(addr, value);
+    expect_eq(name, value, expected);
+  endtask
+
+  task automatic idle_cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Sequencer events, each a pulse of the given length
+  task automatic pulse_done(input int unsigned length);
+    done <= 1'b1;
+    idle_cycles(length);
+    done <= 1'b0;
+  endtask
+
+  task automatic check_irq_line(input logic [31:0] status, input logic [31:0] enable);
+    idle_cycles(2);
+    checks++;
+    if (irq !== |(status & enable)) fail($sformatf("irq %b with status %h enable %h", irq, status, enable));
+  endtask
+
+  // Busy phase as the sequencer would show it after an accepted START
+  task automatic run_busy(input int unsigned length);
+    busy <= 1'b1;
+    idle_cycles(length);
+    busy <= 1'b0;
+    idle_cycles(4);
+  endtask
+
+  task automatic check_counters(input string phase);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    read_reg(AddrCyclesLo, lo);
+    read_reg(AddrCyclesHi, hi);
+    expect_eq({phase, " CYCLES_LO"}, lo, ref_cycles[31:0]);
+    expect_eq({phase, " CYCLES_HI"}, hi, ref_cycles[63:32]);
+    read_reg(AddrEventsLo, lo);
+    read_reg(AddrEventsHi, hi);
+    expect_eq({phase, " EVENTS_LO"}, lo, ref_events[31:0]);
+    expect_eq({phase, " EVENTS_HI"}, hi, ref_events[63:32]);
+    read_reg(AddrAddsLo, lo);
+    read_reg(AddrAddsHi, hi);
+    expect_eq({phase, " ADDS_LO"}, lo, ref_adds[31:0]);
+    expect_eq({phase, " ADDS_HI"}, hi, ref_adds[63:32]);
+    for (int spu = 0; spu < NumSpus; spu++) begin
+      read_reg(AddrSpuBusy0 + 12'(4 * spu), lo);
+      expect_eq($sformatf("%s SPU_BUSY%0d", phase, spu), lo, ref_spu_busy[spu][31:0]);
+    end
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    logic err;
+    int unsigned pulses_before;
+    longint unsigned low_bound;
+    longint unsigned high_bound;
+    logic [11:0] unmapped[$];
+    logic [31:0] seed_value;
+
+    seed_value = $urandom(Seed);
+    errors = 0;
+    checks = 0;
+    hook_cycle = 0;
+    cycle = 0;
+    start_pulses = 0;
+    abort_pulses = 0;
+    ref_cycles = 0;
+    ref_events = 0;
+    ref_adds = 0;
+    ref_malformed = 0;
+    ref_layers = 0;
+    for (int spu = 0; spu < NumSpus; spu++) ref_spu_busy[spu] = 0;
+    random_traffic = 1'b0;
+    max_adds = 1'b0;
+    rst_n = 1'b1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    busy = 1'b0;
+    flushing = 1'b0;
+    done = 1'b0;
+    error = 1'b0;
+    error_code = ErrNone;
+    error_addr = '0;
+    layer_done = 1'b0;
+    malformed = 1'b0;
+    stream_error = '0;
+
+    // A transfer attempted during reset sees no pready
+    idle_cycles(1);
+    rst_n <= 1'b0;
+    idle_cycles(2);
+    psel <= 1'b1;
+    idle_cycles(1);
+    penable <= 1'b1;
+    idle_cycles(4);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    rst_n <= 1'b1;
+
+    // Reset values
+    check_reg("ID", AddrId, 32'h45534E01);
+    check_reg("CTRL", AddrCtrl, 32'h0);
+    check_reg("STATUS", AddrStatus, 32'h0);
+    check_reg("IRQ_STATUS", AddrIrqStatus, 32'h0);
+    check_reg("IRQ_ENABLE", AddrIrqEnable, 32'h0);
+    check_reg("CHAIN_BASE", AddrChainBase, 32'h0);
+    check_reg("ERR_CODE", AddrErrCode, 32'h0);
+    check_reg("ERR_ADDR", AddrErrAddr, 32'h0);
+    check_reg("MALFORMED_ROWS", AddrMalformed, 32'h0);
+    check_reg("LAYERS_DONE", AddrLayersDone, 32'h0);
+    check_counters("reset");
+    checks++;
+    if (irq !== 1'b0) fail("irq after reset");
+
+    // Unmapped addresses read zero and answer with pslverr
+    unmapped = '{12'h028, 12'h02C, 12'h048, 12'h04C, 12'h050, 12'h05C, 12'h080, 12'h0FC, 12'h100,
+                 12'h13C, 12'h800, 12'hFFC};
+    foreach (unmapped[i]) begin
+      apb(1'b0, unmapped[i], 32'h0, 4'h0, value, err);
+      checks += 2;
+      if (err !== 1'b1) fail($sformatf("no pslverr on read of %03h", unmapped[i]));
+      if (value !== 32'h0) fail($sformatf("unmapped %03h reads %08h", unmapped[i], value));
+      apb(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hF, value, err);
+      checks++;
+      if (err !== 1'b1) fail($sformatf("no pslverr on write to %03h", unmapped[i]));
+    end
+
+    // Byte lanes [1:0] of the address are ignored
+    check_reg("ID via offset 3", 12'h003, 32'h45534E01);
+
+    // Read-write registers
+    write_reg(AddrChainBase, 32'h1234_5678);
+    check_reg("CHAIN_BASE", AddrChainBase, 32'h1234_5670);
+    checks++;
+    if (chain_base !== 32'h1234_5670) fail("chain base output");
+    write_reg(AddrIrqEnable, 32'hFFFF_FFFF);
+    check_reg("IRQ_ENABLE", AddrIrqEnable, IrqAll);
+    write_reg(AddrIrqEnable, 32'h0000_0005);
+    check_reg("IRQ_ENABLE", AddrIrqEnable, 32'h5);
+
+    // Partial strobes write nothing
+    apb(1'b1, AddrChainBase, 32'hABCD_EF00, 4'h3, value, err);
+    check_reg("CHAIN_BASE after partial write", AddrChainBase, 32'h1234_5670);
+    pulses_before = start_pulses;
+    apb(1'b1, AddrCtrl, 32'h1, 4'h1, value, err);
+    checks++;
+    if (start_pulses != pulses_before) fail("START from a partial write");
+
+    // Read-only registers ignore writes without an error
+    write_reg(AddrId, 32'h0);
+    write_reg(AddrErrCode, 32'h7);
+    write_reg(AddrLayersDone, 32'h55);
+    write_reg(AddrCyclesLo, 32'h55);
+    check_reg("ID after write", AddrId, 32'h45534E01);
+    check_reg("ERR_CODE after write", AddrErrCode, 32'h0);
+    check_reg("LAYERS_DONE after write", AddrLayersDone, 32'h0);
+    check_reg("CYCLES_LO after write", AddrCyclesLo, 32'h0);
+
+    // ABORT while idle is ignored
+    write_reg(AddrCtrl, 32'h2);
+    checks++;
+    if (abort_pulses != 0 || start_pulses != 0) fail("ABORT while idle had an effect");
+
+    // START while idle: one pulse, then a chain with layers, malformed rows and a stream error
+    write_reg(AddrCtrl, 32'h1);
+    checks++;
+    if (start_pulses != 1) fail($sformatf("%0d START pulses, expected 1", start_pulses));
+    random_traffic = 1'b1;
+    busy <= 1'b1;
+    idle_cycles(5);
+    check_reg("STATUS busy", AddrStatus, 32'h1);
+    write_reg(AddrCtrl, 32'h1);
+    checks++;
+    if (start_pulses != 1) fail("START while busy was accepted");
+    for (int i = 0; i < 3; i++) begin
+      layer_done <= 1'b1;
+      idle_cycles(1);
+      layer_done <= 1'b0;
+      idle_cycles($urandom_range(1, 30));
+    end
+    for (int i = 0; i < 5; i++) begin
+      malformed <= 1'b1;
+      idle_cycles($urandom_range(1, 2));
+      malformed <= 1'b0;
+      idle_cycles($urandom_range(0, 3));
+    end
+    check_reg("STATUS stream error", AddrStatus, 32'h5);
+    check_reg("IRQ_STATUS stream", AddrIrqStatus, IrqStream);
+    check_irq_line(IrqStream, 32'h5);
+    flushing <= 1'b1;
+    idle_cycles(2);
+    check_reg("STATUS flushing", AddrStatus, 32'h7);
+    flushing <= 1'b0;
+    idle_cycles(300);
+    done <= 1'b1;
+    busy <= 1'b0;
+    idle_cycles(1);
+    done <= 1'b0;
+    random_traffic = 1'b0;
+    idle_cycles(4);
+    check_reg("STATUS after done", AddrStatus, 32'h4);
+    check_reg("IRQ_STATUS after done", AddrIrqStatus, IrqDone | IrqStream);
+    checks++;
+    if (ref_layers != 3) fail("layer pulses of the stimulus");
+    check_reg("LAYERS_DONE", AddrLayersDone, ref_layers);
+    check_reg("MALFORMED_ROWS", AddrMalformed, ref_malformed);
+    check_counters("first chain");
+
+    // Counters hold while idle
+    idle_cycles(50);
+    check_counters("idle");
+
+    // W1C: writing zeros does nothing, ones clear
+    write_reg(AddrIrqStatus, 32'h0);
+    check_reg("IRQ_STATUS after W1C 0", AddrIrqStatus, IrqDone | IrqStream);
+    write_reg(AddrIrqStatus, IrqDone);
+    check_reg("IRQ_STATUS after W1C DONE", AddrIrqStatus, IrqStream);
+    check_irq_line(IrqStream, 32'h5);
+    write_reg(AddrIrqStatus, 32'hFFFF_FFFF);
+    check_reg("IRQ_STATUS after W1C all", AddrIrqStatus, 32'h0);
+    check_irq_line(32'h0, 32'h5);
+
+    // A hardware set in the cycle of a W1C write wins; one cycle earlier it is cleared
+    hook_cycle = 2;
+    write_reg(AddrIrqStatus, IrqDone | IrqStream);
+    hook_cycle = 0;
+    done <= 1'b0;
+    stream_error <= '0;
+    check_reg("IRQ_STATUS set wins", AddrIrqStatus, IrqDone | IrqStream);
+    hook_cycle = 1;
+    write_reg(AddrIrqStatus, IrqDone | IrqStream);
+    hook_cycle = 0;
+    done <= 1'b0;
+    stream_error <= '0;
+    check_reg("IRQ_STATUS set before W1C", AddrIrqStatus, 32'h0);
+
+    // An accepted START clears the status and the counters, not IRQ_STATUS
+    stream_error <= 8'h01;
+    idle_cycles(1);
+    stream_error <= '0;
+    error <= 1'b1;
+    error_code <= ErrAxiRead;
+    error_addr <= 32'hDEAD_BEE0;
+    idle_cycles(1);
+    error <= 1'b0;
+    check_reg("ERR_CODE", AddrErrCode, 32'd5);
+    check_reg("ERR_ADDR", AddrErrAddr, 32'hDEAD_BEE0);
+    check_reg("IRQ_STATUS error", AddrIrqStatus, IrqError | IrqStream);
+    check_irq_line(IrqError | IrqStream, 32'h5);
+    write_reg(AddrIrqEnable, IrqError);
+    check_irq_line(IrqError | IrqStream, IrqError);
+    write_reg(AddrChainBase, 32'h0000_1000);
+    write_reg(AddrCtrl, 32'h3);
+    checks++;
+    if (start_pulses != 2 || abort_pulses != 0) fail("both bits while idle did not start only");
+    idle_cycles(1);
+    checks++;
+    if (chain_base !== 32'h0000_1000) fail("chain base not presented at START");
+    check_reg("ERR_CODE after START", AddrErrCode, 32'h0);
+    check_reg("ERR_ADDR after START", AddrErrAddr, 32'h0);
+    check_reg("MALFORMED_ROWS after START", AddrMalformed, 32'h0);
+    check_reg("LAYERS_DONE after START", AddrLayersDone, 32'h0);
+    check_reg("STATUS after START", AddrStatus, 32'h0);
+    check_reg("IRQ_STATUS kept by START", AddrIrqStatus, IrqError | IrqStream);
+    check_counters("after START");
+
+    // Both bits while busy abort; CHAIN_BASE writes while busy are held for the next START
+    busy <= 1'b1;
+    random_traffic = 1'b1;
+    idle_cycles(20);
+    write_reg(AddrChainBase, 32'h0000_2000);
+    checks++;
+    if (chain_base !== 32'h0000_2000) fail("chain base register");
+    write_reg(AddrCtrl, 32'h3);
+    checks++;
+    if (abort_pulses != 1 || start_pulses != 2) fail("both bits while busy did not abort only");
+    write_reg(AddrCtrl, 32'h2);
+    checks++;
+    if (abort_pulses != 2) fail("ABORT while busy");
+    flushing <= 1'b1;
+    idle_cycles(40);
+    error <= 1'b1;
+    error_code <= ErrAborted;
+    error_addr <= '0;
+    busy <= 1'b0;
+    flushing <= 1'b0;
+    idle_cycles(1);
+    error <= 1'b0;
+    random_traffic = 1'b0;
+    idle_cycles(4);
+    check_reg("ERR_CODE aborted", AddrErrCode, 32'd7);
+    check_reg("IRQ_STATUS aborted", AddrIrqStatus, IrqError | IrqAborted | IrqStream);
+    check_counters("aborted chain");
+    write_reg(AddrIrqStatus, IrqAll);
+
+    // Each error code reaches ERR_CODE and the matching interrupt bit
+    for (int code = 1; code <= 7; code++) begin
+      write_reg(AddrCtrl, 32'h1);
+      busy <= 1'b1;
+      idle_cycles($urandom_range(3, 20));
+      error <= 1'b1;
+      error_code <= err_code_e'(code);
+      busy <= 1'b0;
+      value = 32'($urandom) & 32'hFFFF_FFF0;
+      error_addr <= value;
+      idle_cycles(1);
+      error <= 1'b0;
+      check_reg($sformatf("ERR_CODE %0d", code), AddrErrCode, 32'(code));
+      check_reg($sformatf("ERR_ADDR %0d", code), AddrErrAddr, value);
+      check_reg($sformatf("IRQ_STATUS code %0d", code), AddrIrqStatus, code == 7 ? IrqAborted : IrqError);
+      write_reg(AddrIrqStatus, IrqAll);
+    end
+
+    // LO reads latch HI: carry ADDS into its high word, read LO, clear with START, read HI
+    write_reg(AddrCtrl, 32'h1);
+    max_adds = 1'b1;
+    busy <= 1'b1;
+    idle_cycles(WrapCycles - 2000);
+    // Live LO/HI pairs around the carry must form one consistent value
+    for (int i = 0; i < 60; i++) begin
+      logic [31:0] lo;
+      logic [31:0] hi;
+      longint unsigned seen;
+      low_bound = ref_adds;
+      read_reg(AddrAddsLo, lo);
+      high_bound = ref_adds;
+      idle_cycles($urandom_range(0, 5));
+      read_reg(AddrAddsHi, hi);
+      seen = {hi, lo};
+      checks++;
+      if (seen < low_bound - 4 * NumSpus * MaxAdds || seen > high_bound) begin
+        fail($sformatf("live ADDS %0d outside [%0d, %0d]", seen, low_bound, high_bound));
+      end
+    end
+    busy <= 1'b0;
+    max_adds = 1'b0;
+    idle_cycles(4);
+    checks++;
+    if (ref_adds[63:32] == 0) fail("ADDS never carried into its high word");
+    check_counters("wrap");
+    read_reg(AddrAddsLo, value);
+    low_bound = ref_adds;
+    write_reg(AddrCtrl, 32'h1);
+    check_reg("ADDS_HI snapshot after START", AddrAddsHi, low_bound[63:32]);
+    check_reg("ADDS_LO after START", AddrAddsLo, 32'h0);
+    check_reg("ADDS_HI after LO read", AddrAddsHi, 32'h0);
+
+    if (errors == 0) begin
+      $display("PASS tb_regs: %0d checks", checks);
+      $finish;
+    end else begin
+      $display("FAIL tb_regs: %0d errors in %0d checks", errors, checks);
+      $fatal(1);
+    end
+  end
+
+endmodule

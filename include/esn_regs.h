@@ -1,0 +1,140 @@
+/* Espanola-SNN registers, error codes and descriptor layout */
+
+#ifndef ESN_REGS_H
+#define ESN_REGS_H
+
+/* Register offsets */
+#define ESN_REG_ID             0x000u
+#define ESN_REG_CTRL           0x004u
+#define ESN_REG_STATUS         0x008u
+#define ESN_REG_IRQ_STATUS     0x00Cu
+#define ESN_REG_IRQ_ENABLE     0x010u
+#define ESN_REG_CHAIN_BASE     0x014u
+#define ESN_REG_ERR_CODE       0x018u
+#define ESN_REG_ERR_ADDR       0x01Cu
+#define ESN_REG_MALFORMED_ROWS 0x020u
+#define ESN_REG_LAYERS_DONE    0x024u
+#define ESN_REG_CYCLES_LO      0x030u
+#define ESN_REG_CYCLES_HI      0x034u
+#define ESN_REG_EVENTS_LO      0x038u
+#define ESN_REG_EVENTS_HI      0x03Cu
+#define ESN_REG_ADDS_LO        0x040u
+#define ESN_REG_ADDS_HI        0x044u
+#define ESN_REG_SPU_BUSY(n)    (0x060u + 4u * (unsigned)(n))
+#define ESN_NUM_SPUS           8u
+
+#define ESN_ID_VALUE 0x45534E01u
+
+/* CTRL */
+#define ESN_CTRL_START (1u << 0)
+#define ESN_CTRL_ABORT (1u << 1)
+
+/* STATUS */
+#define ESN_STATUS_BUSY       (1u << 0)
+#define ESN_STATUS_FLUSHING   (1u << 1)
+#define ESN_STATUS_STREAM_ERR (1u << 2)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define ESN_IRQ_DONE    (1u << 0)
+#define ESN_IRQ_ERROR   (1u << 1)
+#define ESN_IRQ_ABORTED (1u << 2)
+#define ESN_IRQ_STREAM  (1u << 3)
+#define ESN_IRQ_CLASS   (1u << 4)
+
+#define ESN_CHAIN_BASE_MASK 0xFFFFFFF0u
+
+/* ERR_CODE values */
+#define ESN_ERR_NONE       0u
+#define ESN_ERR_DESC_RANGE 1u
+#define ESN_ERR_DESC_SHAPE 2u
+#define ESN_ERR_DESC_ALIGN 3u
+#define ESN_ERR_MASK_TABLE 4u
+#define ESN_ERR_AXI_READ   5u
+#define ESN_ERR_AXI_WRITE  6u
+#define ESN_ERR_ABORTED    7u
+
+/* Descriptor size and alignment */
+#define ESN_DESC_WORDS 32u
+#define ESN_DESC_BYTES 128u
+#define ESN_ALIGN      16u
+
+/* Descriptor word indices */
+#define ESN_DESC_W_SHAPE_IN        0u
+#define ESN_DESC_W_SHAPE_OUT       1u
+#define ESN_DESC_W_NEURON          2u
+#define ESN_DESC_W_FLAGS           3u
+#define ESN_DESC_W_IN_BASE         4u
+#define ESN_DESC_W_IN_T_STRIDE     5u
+#define ESN_DESC_W_IN_IB_STRIDE    6u
+#define ESN_DESC_W_OUT_BASE        7u
+#define ESN_DESC_W_OUT_T_STRIDE    8u
+#define ESN_DESC_W_OUT_OB_STRIDE   9u
+#define ESN_DESC_W_WEIGHT_BASE     10u
+#define ESN_DESC_W_MASK_BASE       11u
+#define ESN_DESC_W_MASK_OB_STRIDE  12u
+#define ESN_DESC_W_ROWPTR_BASE     13u
+#define ESN_DESC_W_MEMBRANE_BASE   14u
+#define ESN_DESC_W_MEMBRANE_STRIDE 15u
+#define ESN_DESC_W_COUNT_BASE      16u
+#define ESN_DESC_W_NEXT            17u
+
+/* Packed fields: shift and mask after the shift */
+#define ESN_DESC_IN_HEIGHT_SHIFT   0u
+#define ESN_DESC_IN_HEIGHT_MASK    0xFFu
+#define ESN_DESC_IN_WIDTH_SHIFT    8u
+#define ESN_DESC_IN_WIDTH_MASK     0xFFu
+#define ESN_DESC_IN_CHANNELS_SHIFT 16u
+#define ESN_DESC_IN_CHANNELS_MASK  0x3FFu
+
+#define ESN_DESC_OUT_CHANNELS_SHIFT 0u
+#define ESN_DESC_OUT_CHANNELS_MASK  0x3FFu
+#define ESN_DESC_KERNEL_SHIFT       10u
+#define ESN_DESC_KERNEL_MASK        0xFu
+#define ESN_DESC_STRIDE_SHIFT       14u
+#define ESN_DESC_STRIDE_MASK        0x3u
+#define ESN_DESC_PAD_SHIFT          16u
+#define ESN_DESC_PAD_MASK           0x7u
+#define ESN_DESC_TIMESTEPS_SHIFT    19u
+#define ESN_DESC_TIMESTEPS_MASK     0x3Fu
+
+#define ESN_DESC_IN_CODE_WIDTH_SHIFT  0u
+#define ESN_DESC_IN_CODE_WIDTH_MASK   0xFu
+#define ESN_DESC_OUT_CODE_WIDTH_SHIFT 4u
+#define ESN_DESC_OUT_CODE_WIDTH_MASK  0xFu
+#define ESN_DESC_LEAK_SHIFT           8u
+#define ESN_DESC_LEAK_MASK            0xFFu
+#define ESN_DESC_THRESHOLD_SHIFT      16u
+#define ESN_DESC_THRESHOLD_MASK       0xFFFFu
+
+#define ESN_DESC_RESET_SUBTRACT  (1u << 0)
+#define ESN_DESC_WRITE_MEMBRANES (1u << 1)
+#define ESN_DESC_CLASSIFIER      (1u << 2)
+#define ESN_DESC_LAST            (1u << 3)
+
+#define ESN_DESC_FIELD(word, name) \
+  (((word) >> ESN_DESC_##name##_SHIFT) & ESN_DESC_##name##_MASK)
+#define ESN_DESC_PACK(name, value) \
+  (((unsigned)(value) & ESN_DESC_##name##_MASK) << ESN_DESC_##name##_SHIFT)
+
+/* Field ranges */
+#define ESN_MAX_MAP_SIZE    128u
+#define ESN_MAX_CHANNELS    512u
+#define ESN_MAX_TIMESTEPS   32u
+#define ESN_MIN_CODE_WIDTH  3u
+#define ESN_MAX_CODE_WIDTH  8u
+#define ESN_MAX_THRESHOLD   32767u
+
+/* Row directory entry of a spike region */
+#define ESN_DIR_OFFSET_MASK  0x00FFFFFFu
+#define ESN_DIR_LENGTH_SHIFT 24u
+
+/* Mask entry */
+#define ESN_MASK_COL_MASK   0x7Fu
+#define ESN_MASK_ROW_SHIFT  7u
+#define ESN_MASK_ROW_MASK   0x7Fu
+#define ESN_MASK_LANE_SHIFT 16u
+
+/* Weight block */
+#define ESN_WEIGHT_BLOCK_BYTES 144u
+
+#endif
