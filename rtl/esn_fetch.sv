@@ -180,8 +180,8 @@ module esn_fetch
   logic [KernelWidth:0] next_kernel_col;
 
   assign next_kernel_col = {1'b0, kernel_col_q} + (KernelWidth + 1)'(2);
-  assign pair_room = tag_count_q < TagDepth && weight_count_q < WeightDepth &&
-      job_count_q < JobDepth;
+  assign pair_room = int'(tag_count_q) < TagDepth && int'(weight_count_q) < WeightDepth &&
+      int'(job_count_q) < JobDepth;
   assign pair_start = pair_state_q == PairWait && pp_q < cfg.kernel_positions && pair_room &&
       slot_valid[slot_q];
   assign wbuf_read = pair_state_q == PairRead && read_beat_q < 4'(WeightBlockBeats);
@@ -609,7 +609,8 @@ module esn_fetch
   logic row_in_map;
   logic [4:0] table_index;
   logic cache_hit;
-  window_row_t table_entry;
+  logic table_valid;
+  sbuf_addr_t table_offset;
   logic row_advance;
   logic eop_push_valid;
   col_vec_t eop_push_mask;
@@ -624,7 +625,8 @@ module esn_fetch
   assign row_in_map = walk_y_q >= 0 && walk_y_q < $signed({2'b00, cfg.in_height});
   assign table_index = walk_window_row_q[6:2];
   assign cache_hit = cache_valid_q && cache_index_q == table_index;
-  assign table_entry = cache_beat_q[32*walk_window_row_q[1:0]+:32];
+  assign table_valid = cache_beat_q[32*walk_window_row_q[1:0]+31];
+  assign table_offset = cache_beat_q[32*walk_window_row_q[1:0]+:SbufAddrWidth];
   assign token_free = tokens_used_q < TokenWidth'(RowTokens);
   // An end of pair waits for every header in flight, so it cannot pass one in the pipeline
   assign eop_slot = token_free && op_count_q == '0;
@@ -641,11 +643,11 @@ module esn_fetch
       end else if (!cache_hit) begin
         walk_read_valid = 1'b1;
         walk_read_addr  = ring_add(item_q.ring_base, BeatIndexWidth'(table_index));
-      end else if (!table_entry.valid) begin
+      end else if (!table_valid) begin
         row_advance = 1'b1;
       end else if (token_free) begin
         walk_read_valid = 1'b1;
-        walk_read_addr = table_entry.ring_offset;
+        walk_read_addr = table_offset;
         walk_read_kind = ReadHeader;
         row_advance = walk_grant;
         op_push_valid = walk_grant;
@@ -656,7 +658,7 @@ module esn_fetch
   always_comb begin
     op_push.row = walk_row_q[TileRowWidth-1:0];
     op_push.kernel_col = walk_job_q.kernel_col;
-    op_push.data_addr = ring_add(table_entry.ring_offset, BeatIndexWidth'(1));
+    op_push.data_addr = ring_add(table_offset, BeatIndexWidth'(1));
     op_push.present = walk_job_q.present;
     op_push.channel = walk_job_q.channel;
   end
@@ -822,7 +824,7 @@ module esn_fetch
   logic [TileRowWidth-1:0] h1_row_q;
   logic [KernelWidth-1:0] h1_kernel_col_q;
   sbuf_addr_t h1_data_addr_q;
-  logic [3:0][9:0] h1_group_sum_q;
+  logic [2:0][9:0] h1_group_sum_q;
   logic [NumStreams-1:0][9:0] h1_inner_q;
   logic [NumStreams-1:0][7:0] h1_count_q;
 
@@ -843,7 +845,7 @@ module esn_fetch
       h1_row_q <= header_op.row;
       h1_kernel_col_q <= header_op.kernel_col;
       h1_data_addr_q <= header_op.data_addr;
-      for (int group = 0; group < 4; group++) begin
+      for (int group = 0; group < 3; group++) begin
         h1_group_sum_q[group] <= 10'(counts[4*group]) + 10'(counts[4*group+1]) +
             10'(counts[4*group+2]) + 10'(counts[4*group+3]);
       end
@@ -1222,7 +1224,11 @@ module esn_fetch
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .clear_i           (clear),
-        .cfg_i             (cfg),
+        .code_width_i      (cfg.in_code_width),
+        .in_width_i        (cfg.in_width),
+        .out_width_i       (cfg.out_width),
+        .pad_i             (cfg.pad),
+        .stride2_i         (cfg.stride2),
         .desc_valid_i      (desc_valid[col]),
         .desc_end_of_pair_i(record.end_of_pair),
         .desc_private_i    (desc_private[col]),

@@ -17,7 +17,11 @@ module esn_gap_decoder
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               clear_i,
-    input  layer_cfg_t                         cfg_i,
+    input  logic          [CodeWidthWidth-1:0] code_width_i,
+    input  logic          [     SizeWidth-1:0] in_width_i,
+    input  logic          [     SizeWidth-1:0] out_width_i,
+    input  logic          [      PadWidth-1:0] pad_i,
+    input  logic                               stride2_i,
     // Row descriptors
     input  logic                               desc_valid_i,
     input  logic                               desc_end_of_pair_i,
@@ -81,8 +85,16 @@ module esn_gap_decoder
   logic [QueueCountWidth-1:0] queue_count_q;
   logic [QueueCountWidth-1:0] pending_count_q;
   desc_t push_entry;
-  desc_t fetch_entry;
-  desc_t decode_entry;
+  logic fetch_end_of_pair;
+  logic fetch_is_private;
+  sbuf_addr_t fetch_addr;
+  logic [3:0] fetch_beats;
+  logic decode_end_of_pair;
+  logic [TileRowWidth-1:0] decode_row;
+  logic [KernelWidth-1:0] decode_kernel_col;
+  logic [6:0] decode_bit_offset;
+  logic [7:0] decode_count;
+  logic [3:0] decode_beats;
   logic push_pending;
   logic fetch_start;
   logic fetch_pass;
@@ -104,8 +116,16 @@ module esn_gap_decoder
   assign push_pending = desc_valid_i &&
       ((pending_count_q != '0) || (!desc_end_of_pair_i && desc_private_i));
 
-  assign fetch_entry = queue_q[fetch_ptr_q];
-  assign decode_entry = queue_q[decode_ptr_q];
+  assign fetch_end_of_pair = queue_q[fetch_ptr_q].end_of_pair;
+  assign fetch_is_private = queue_q[fetch_ptr_q].is_private;
+  assign fetch_addr = queue_q[fetch_ptr_q].addr;
+  assign fetch_beats = queue_q[fetch_ptr_q].beats;
+  assign decode_end_of_pair = queue_q[decode_ptr_q].end_of_pair;
+  assign decode_row = queue_q[decode_ptr_q].row;
+  assign decode_kernel_col = queue_q[decode_ptr_q].kernel_col;
+  assign decode_bit_offset = queue_q[decode_ptr_q].bit_offset;
+  assign decode_count = queue_q[decode_ptr_q].count;
+  assign decode_beats = queue_q[decode_ptr_q].beats;
   assign decodable = queue_count_q != pending_count_q;
 
   always_ff @(posedge clk_i) begin
@@ -123,7 +143,7 @@ module esn_gap_decoder
   // A private row leaves the queue as soon as its fetch starts, so the decode side can
   // follow the beats of rows longer than the beat FIFO
   assign fetch_pass   = (pending_count_q != '0) && !fetch_active_q;
-  assign fetch_start  = fetch_pass && !fetch_entry.end_of_pair && fetch_entry.is_private;
+  assign fetch_start  = fetch_pass && !fetch_end_of_pair && fetch_is_private;
   assign read_valid_o = fetch_active_q && (beats_used_q < SlotCountWidth'(BeatSlots));
   assign read_addr_o  = fetch_addr_q;
 
@@ -138,8 +158,8 @@ module esn_gap_decoder
       fetch_left_q   <= '0;
     end else if (fetch_start) begin
       fetch_active_q <= 1'b1;
-      fetch_addr_q   <= fetch_entry.addr;
-      fetch_left_q   <= fetch_entry.beats;
+      fetch_addr_q   <= fetch_addr;
+      fetch_left_q   <= fetch_beats;
     end else if (fetch_active_q && read_grant_i) begin
       fetch_active_q <= fetch_left_q != 4'd1;
       fetch_addr_q   <= ring_next(fetch_addr_q);
@@ -236,7 +256,7 @@ module esn_gap_decoder
   logic row_done;
   logic row_load;
 
-  assign width = cfg_i.in_code_width;
+  assign width = code_width_i;
   assign ones  = 8'hff >> (4'd8 - width);
 
   always_comb begin
@@ -272,8 +292,8 @@ module esn_gap_decoder
   // A row that ends part way into a beat frees that beat as well
   assign beat_pops = group_issue ? 2'(advance[7]) + 2'(row_done && advance[6:0] != '0) : 2'd0;
 
-  assign eop_issue = !cur_valid_q && decodable && decode_entry.end_of_pair && out_free != '0;
-  assign row_load = decodable && !decode_entry.end_of_pair && (!cur_valid_q || row_done);
+  assign eop_issue = !cur_valid_q && decodable && decode_end_of_pair && out_free != '0;
+  assign row_load = decodable && !decode_end_of_pair && (!cur_valid_q || row_done);
   assign decode_take = eop_issue || row_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,11 +316,11 @@ module esn_gap_decoder
     end else if (row_load) begin
       cur_valid_q <= 1'b1;
       cur_first_q <= 1'b1;
-      cur_row_q <= decode_entry.row;
-      cur_pad_kc_q <= $signed({2'b00, cfg_i.pad}) - $signed({1'b0, decode_entry.kernel_col});
-      cur_offset_q <= decode_entry.bit_offset;
-      cur_left_q <= decode_entry.count;
-      cur_beats_q <= decode_entry.beats;
+      cur_row_q <= decode_row;
+      cur_pad_kc_q <= $signed({2'b00, pad_i}) - $signed({1'b0, decode_kernel_col});
+      cur_offset_q <= decode_bit_offset;
+      cur_left_q <= decode_count;
+      cur_beats_q <= decode_beats;
     end else if (group_issue) begin
       cur_valid_q  <= !row_done;
       cur_first_q  <= 1'b0;
@@ -518,14 +538,14 @@ module esn_gap_decoder
     killed = dead_base;
     group_error = 1'b0;
     for (int i = 0; i < Codewords; i++) begin
-      bad[i] = s4_spike_q[i] && (s4_col_q[i] >= ColWidth'(cfg_i.in_width));
+      bad[i] = s4_spike_q[i] && (s4_col_q[i] >= ColWidth'(in_width_i));
       if (bad[i] && !killed) begin
         group_error = 1'b1;
       end
       killed = killed || bad[i];
-      out_col = cfg_i.stride2 ? (s4_out_col_q[i] >>> 1) : s4_out_col_q[i];
+      out_col = stride2_i ? (s4_out_col_q[i] >>> 1) : s4_out_col_q[i];
       keep[i] = s4_spike_q[i] && !killed && !s4_out_col_q[i][SignedColWidth-1] &&
-          !(cfg_i.stride2 && s4_out_col_q[i][0]) && (out_col < SignedColWidth'(cfg_i.out_width));
+          !(stride2_i && s4_out_col_q[i][0]) && (out_col < SignedColWidth'(out_width_i));
     end
   end
 
@@ -540,8 +560,8 @@ module esn_gap_decoder
     end else if (s4_valid_q) begin
       for (int i = 0; i < Codewords; i++) begin
         if (keep[i]) begin
-          push_entries[push_count].pos.row = s4_row_q;
-          push_entries[push_count].pos.col = s4_col_q[i][CoordWidth-1:0];
+          push_entries[push_count[1:0]].pos.row = s4_row_q;
+          push_entries[push_count[1:0]].pos.col = s4_col_q[i][CoordWidth-1:0];
           push_count = push_count + 1'b1;
         end
       end

@@ -37,3 +37,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_seq.sv" -match "*'desc_q'*"
 // The tiler reads only the layer fields that shape the work order
 lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cur_q'*"
+// The front end reads only the input shape, kernel and code width fields of the layer configuration
+lint_off -rule UNUSEDSIGNAL -file "*/esn_fetch.sv" -match "*'cfg'*"

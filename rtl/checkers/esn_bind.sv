@@ -194,4 +194,101 @@ module esn_bind;
       .record_pop_i              (record_pop)
   );
 
+  bind esn_fetch esn_fetch_chk u_fetch_chk (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .core_all_clear_i           (core_all_clear_i),
+      .in_width                   (seq_all_cfg_i.in_width),
+      .sbuf_fetch_item_valid_i    (sbuf_fetch_item_valid_i),
+      .fetch_sbuf_item_ack_o      (fetch_sbuf_item_ack_o),
+      .fetch_sbuf_read_valid_o    (fetch_sbuf_read_valid_o),
+      .sbuf_fetch_read_ready_i    (sbuf_fetch_read_ready_i),
+      .fetch_sbuf_read_addr_o     (fetch_sbuf_read_addr_o),
+      .wfetch_fetch_write_valid_i (wfetch_fetch_write_valid_i),
+      .write_slot                 (wfetch_fetch_write_i.slot),
+      .fetch_wfetch_slot_free_o   (fetch_wfetch_slot_free_o),
+      .fetch_launch_head_valid_o  (fetch_launch_head_valid_o),
+      .launch_fetch_pop_i         (launch_fetch_pop_i),
+      .fetch_launch_tag_valid_o   (fetch_launch_tag_valid_o),
+      .launch_fetch_tag_pop_i     (launch_fetch_tag_pop_i),
+      .fetch_accum_weights_valid_o(fetch_accum_weights_valid_o),
+      .accum_fetch_weights_ready_i(accum_fetch_weights_ready_i),
+      .fetch_accum_weights_o      (fetch_accum_weights_o),
+      .wbuf_read                  (wbuf_read),
+      .slot_q                     (slot_q),
+      .slot_valid                 (slot_valid),
+      .header_return              (header_return),
+      .header_present             (header_op.present),
+      .own_count                  (own_count)
+  );
+
+  bind esn_gap_decoder esn_gap_decoder_chk #(
+      .QueueDepth(QueueDepth),
+      .BeatSlots (BeatSlots),
+      .OutDepth  (OutDepth)
+  ) u_gap_decoder_chk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .desc_valid_i   (desc_valid_i),
+      .desc_ready_o   (desc_ready_o),
+      .read_valid_o   (read_valid_o),
+      .read_grant_i   (read_grant_i),
+      .beat_valid_i   (beat_valid_i),
+      .queue_count_q  (queue_count_q),
+      .pending_count_q(pending_count_q),
+      .slot_count_q   (slot_count_q),
+      .beats_used_q   (beats_used_q),
+      .out_count_q    (out_count_q),
+      .reserved_q     (reserved_q),
+      .pop_i          (pop_i),
+      .beat_pops      (beat_pops),
+      .row_done       (row_done),
+      .cur_beats_q    (cur_beats_q)
+  );
+
+  bind esn_launch esn_launch_chk #(
+      .Streams(Streams)
+  ) u_launch_chk (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .core_all_clear_i           (core_all_clear_i),
+      .fetch_launch_head_i        (fetch_launch_head_i),
+      .fetch_launch_head_valid_i  (fetch_launch_head_valid_i),
+      .launch_fetch_pop_o         (launch_fetch_pop_o),
+      .fetch_launch_tag_valid_i   (fetch_launch_tag_valid_i),
+      .launch_fetch_tag_pop_o     (launch_fetch_tag_pop_o),
+      .launch_im2col_valid_o      (launch_im2col_valid_o),
+      .im2col_launch_ready_i      (im2col_launch_ready_i),
+      .launch_im2col_event_valid_o(launch_im2col_event_valid_o),
+      .launch_im2col_pos_o        (launch_im2col_pos_o),
+      .launch_im2col_cols_o       (launch_im2col_cols_o),
+      .launch_im2col_pair_end_o   (launch_im2col_pair_end_o),
+      .launch_im2col_tag_o        (launch_im2col_tag_o),
+      .launch_regs_events_o       (launch_regs_events_o)
+  );
+
+  bind esn_spu esn_spu_chk u_spu_chk (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .core_all_clear_i      (core_all_clear_i),
+      .launch_im2col_valid   (launch_im2col_valid),
+      .im2col_launch_ready   (im2col_launch_ready),
+      .launch_im2col_pair_end(launch_im2col_pair_end),
+      .im2col_event_valid_s1 (im2col_event_valid_s1),
+      .launch_fetch_tag_pop  (launch_fetch_tag_pop),
+      .bundle_push           (bundle_push),
+      .bundle_valid_q        (bundle_valid_q),
+      .spare_valid_q         (spare_valid_q),
+      .bundle_event_valid    (bundle_q.event_valid),
+      .bundle_pair_end       (bundle_q.pair_end),
+      .spare_event_valid     (spare_q.event_valid),
+      .spare_pair_end        (spare_q.pair_end),
+      .filter_im2col_ready   (filter_im2col_ready),
+      .bundle_events         (bundle_q.events),
+      .bundle_tag            (bundle_q.tag),
+      .filter_accum_valid    (filter_accum_valid),
+      .accum_filter_ready    (accum_filter_ready),
+      .filter_accum_pair_end (filter_accum_pair_end)
+  );
+
 endmodule

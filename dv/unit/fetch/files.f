@@ -4,3 +4,5 @@ rtl/esn_widx_decoder.sv
 rtl/esn_wbuf.sv
 rtl/esn_gap_decoder.sv
 rtl/esn_fetch.sv
+rtl/checkers/esn_fetch_chk.sv
+rtl/checkers/esn_gap_decoder_chk.sv

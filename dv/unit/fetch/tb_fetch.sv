@@ -742,6 +742,9 @@ module tb_fetch_env
         tag_pop <= 1'b0;
         weights_ready <= 1'b0;
       end else begin
+        // The item queue pops at the edge that takes the acknowledge
+        item_valid <= items.size() != 0;
+        if (items.size() != 0) item <= items[0];
         // Item acknowledge
         if (item_ack) begin
           if (items.size() == 0) begin
@@ -759,8 +762,6 @@ module tb_fetch_env
             last_progress = cycle;
           end
         end
-        item_valid <= items.size() != 0;
-        if (items.size() != 0) item <= items[0];
 
         // Ring reads
         if (reads_in_flight.size() != 0 && reads_in_flight[0].cycle == cycle - 2) begin
@@ -943,9 +944,8 @@ module tb_fetch_env
         for (int col = 0; col < NumStreams; col++) pop[col] <= 2'(launch_pops[col]);
 
         if (cycle - last_progress > StallLimit && !quiet()) begin
-          fail($sformatf("no progress for %0d cycles", StallLimit));
-          last_progress = cycle;
-          failures += 1000;
+          $display("FAIL tb_fetch: spu%0d made no progress for %0d cycles", SpuIndex, StallLimit);
+          $fatal(1);
         end
       end
     end
@@ -1049,13 +1049,66 @@ endmodule
 
 module tb_fetch;
 
+  // Checkers, bound as in the full design
+  bind esn_fetch esn_fetch_chk u_fetch_chk (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .core_all_clear_i           (core_all_clear_i),
+      .in_width                   (seq_all_cfg_i.in_width),
+      .sbuf_fetch_item_valid_i    (sbuf_fetch_item_valid_i),
+      .fetch_sbuf_item_ack_o      (fetch_sbuf_item_ack_o),
+      .fetch_sbuf_read_valid_o    (fetch_sbuf_read_valid_o),
+      .sbuf_fetch_read_ready_i    (sbuf_fetch_read_ready_i),
+      .fetch_sbuf_read_addr_o     (fetch_sbuf_read_addr_o),
+      .wfetch_fetch_write_valid_i (wfetch_fetch_write_valid_i),
+      .write_slot                 (wfetch_fetch_write_i.slot),
+      .fetch_wfetch_slot_free_o   (fetch_wfetch_slot_free_o),
+      .fetch_launch_head_valid_o  (fetch_launch_head_valid_o),
+      .launch_fetch_pop_i         (launch_fetch_pop_i),
+      .fetch_launch_tag_valid_o   (fetch_launch_tag_valid_o),
+      .launch_fetch_tag_pop_i     (launch_fetch_tag_pop_i),
+      .fetch_accum_weights_valid_o(fetch_accum_weights_valid_o),
+      .accum_fetch_weights_ready_i(accum_fetch_weights_ready_i),
+      .fetch_accum_weights_o      (fetch_accum_weights_o),
+      .wbuf_read                  (wbuf_read),
+      .slot_q                     (slot_q),
+      .slot_valid                 (slot_valid),
+      .header_return              (header_return),
+      .header_present             (header_op.present),
+      .own_count                  (own_count)
+  );
+
+  bind esn_gap_decoder esn_gap_decoder_chk #(
+      .QueueDepth(QueueDepth),
+      .BeatSlots (BeatSlots),
+      .OutDepth  (OutDepth)
+  ) u_gap_decoder_chk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .desc_valid_i   (desc_valid_i),
+      .desc_ready_o   (desc_ready_o),
+      .read_valid_o   (read_valid_o),
+      .read_grant_i   (read_grant_i),
+      .beat_valid_i   (beat_valid_i),
+      .queue_count_q  (queue_count_q),
+      .pending_count_q(pending_count_q),
+      .slot_count_q   (slot_count_q),
+      .beats_used_q   (beats_used_q),
+      .out_count_q    (out_count_q),
+      .reserved_q     (reserved_q),
+      .pop_i          (pop_i),
+      .beat_pops      (beat_pops),
+      .row_done       (row_done),
+      .cur_beats_q    (cur_beats_q)
+  );
+
   logic clk;
   logic rst_n;
   logic [1:0] done;
   int failures[2];
   longint cycles;
 
-  localparam longint CycleLimit = 3_000_000;
+  localparam longint CycleLimit = 1_000_000;
 
   initial begin
     clk = 1'b0;
