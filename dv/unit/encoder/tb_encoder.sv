@@ -12,6 +12,7 @@ module tb_encoder;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic clear = 1'b0;
   always #1 clk = !clk;
 
   layer_cfg_t cfg;
@@ -38,7 +39,7 @@ module tb_encoder;
   esn_gap_encoder dut (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
-      .core_all_clear_i          (1'b0),
+      .core_all_clear_i          (clear),
       .seq_all_cfg_i             (cfg),
       .neuron_encoder_valid_i    (beat_valid),
       .encoder_neuron_ready_o    (beat_ready),
@@ -344,6 +345,10 @@ module tb_encoder;
         end
       end
     end
+    if (clear) begin
+      pending.delete();
+      beat_index = 0;
+    end
   end
 
   function automatic logic [7:0] read_byte(int unsigned address);
@@ -473,6 +478,20 @@ module tb_encoder;
       ready_percent = (layer % 3 == 0) ? 100 : $urandom_range(95, 15);
       gap_percent = (layer % 2 == 0) ? 0 : $urandom_range(60, 0);
       start = cycle;
+      // One layer is cut short by a clear, and the next layer must not notice
+      if (layer == 9) begin
+        while (beats.size() > input_beats / 2) void'(beats.pop_back());
+        drive_beats();
+        repeat (12) @(posedge clk);
+        clear <= 1'b1;
+        @(posedge clk);
+        clear <= 1'b0;
+        @(posedge clk);
+        if (!idle) fail("encoder not idle after a clear");
+        memory.delete();
+        $display("layer %0d: cleared after %0d entries", layer, input_beats / 2);
+        continue;
+      end
       drive_beats();
       if (layer == 66) begin
         $display("target layer: %0d entries taken in %0d cycles", input_beats, cycle - start);

@@ -11,6 +11,7 @@ module tb_neuron;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic clear = 1'b0;
   always #1 clk = !clk;
 
   layer_cfg_t cfg;
@@ -47,7 +48,7 @@ module tb_neuron;
   ) dut (
       .clk_i                           (clk),
       .rst_ni                          (rst_n),
-      .core_all_clear_i                (1'b0),
+      .core_all_clear_i                (clear),
       .seq_all_cfg_i                   (cfg),
       .commit_neuron_valid_i           (commit_valid),
       .neuron_commit_ready_o           (commit_ready),
@@ -403,6 +404,10 @@ module tb_neuron;
           end
         end
       end
+      if (clear) begin
+        pending.delete();
+        beat_index = 0;
+      end
     end
   end
 
@@ -460,6 +465,22 @@ module tb_neuron;
       gap_percent = (run % 2 == 0) ? 0 : $urandom_range(50, 0);
       build_run(run, passes);
       membrane_rows = beats.size();
+      // One run is cut short by a clear, and the next run must not notice
+      if (run == 5) begin
+        while (beats.size() > membrane_rows / 2) void'(beats.pop_back());
+        drive_beats();
+        repeat (6) @(posedge clk);
+        clear <= 1'b1;
+        @(posedge clk);
+        clear <= 1'b0;
+        @(posedge clk);
+        if (!idle) fail("neuron unit not idle after a clear");
+        expected_spikes.delete();
+        expected_bytes.delete();
+        memory.delete();
+        $display("run %0d: cleared after %0d beats", run, membrane_rows / 2);
+        continue;
+      end
       drive_beats();
       while (!(idle && expected_spikes.size() == 0)) @(posedge clk);
       repeat (5) @(posedge clk);
