@@ -1,0 +1,23 @@
+# OpenROAD flow configuration for ASAP7 at 533 MHz; SYN_TOP picks the block
+export PLATFORM = asap7
+export DESIGN_NAME ?= $(SYN_TOP)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export ESN_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES = $(wildcard $(addprefix $(ESN_ROOT)/,$(shell sed -e 's/\#.*//' $(ESN_ROOT)/rtl/esn_mem.f)))
+export SDC_FILE = $(ESN_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 0
+export ADDER_MAP_FILE :=
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
