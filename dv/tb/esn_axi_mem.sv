@@ -1,0 +1,221 @@
+// AXI4 slave memory for the top-level testbench, backed by the C memory image
+module esn_axi_mem #(
+    parameter int ReadQueueDepth  = 32,
+    parameter int WriteQueueDepth = 8,
+    parameter int WriteBeatDepth  = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic [ 31:0] s_axi_araddr_i,
+    input  logic [  7:0] s_axi_arlen_i,
+    input  logic         s_axi_arvalid_i,
+    output logic         s_axi_arready_o,
+    output logic [  3:0] s_axi_rid_o,
+    output logic [127:0] s_axi_rdata_o,
+    output logic [  1:0] s_axi_rresp_o,
+    output logic         s_axi_rlast_o,
+    output logic         s_axi_rvalid_o,
+    input  logic         s_axi_rready_i,
+
+    input  logic [ 31:0] s_axi_awaddr_i,
+    input  logic [  7:0] s_axi_awlen_i,
+    input  logic         s_axi_awvalid_i,
+    output logic         s_axi_awready_o,
+    input  logic [127:0] s_axi_wdata_i,
+    input  logic [ 15:0] s_axi_wstrb_i,
+    input  logic         s_axi_wlast_i,
+    input  logic         s_axi_wvalid_i,
+    output logic         s_axi_wready_o,
+    output logic [  3:0] s_axi_bid_o,
+    output logic [  1:0] s_axi_bresp_o,
+    output logic         s_axi_bvalid_o,
+    input  logic         s_axi_bready_i
+);
+
+  import esn_tb_pkg::*;
+
+  localparam int unsigned BeatBytes = 16;
+
+  typedef struct {
+    logic [31:0] addr;
+    int unsigned len;
+    longint unsigned due;
+  } burst_t;
+
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0]  strb;
+    logic         last;
+  } write_beat_t;
+
+  typedef struct {
+    logic [1:0] resp;
+    longint unsigned due;
+  } write_resp_t;
+
+  // Run-time settings, overridden by plusargs
+  int unsigned read_latency = 250;
+  int unsigned write_latency = 40;
+  int unsigned backpressure = 0;
+
+  // Traffic statistics for the test sequences
+  longint unsigned read_bursts = 0;
+  longint unsigned read_beats = 0;
+  longint unsigned write_bursts = 0;
+  longint unsigned write_beats = 0;
+  longint unsigned write_responses = 0;
+
+  burst_t read_queue[$];
+  burst_t write_queue[$];
+  write_beat_t write_beats_pending[$];
+  write_resp_t response_queue[$];
+  int unsigned read_beat_index;
+  int unsigned write_beat_index;
+  logic [1:0] write_burst_resp;
+  longint unsigned cycle;
+
+  initial begin
+    void'($value$plusargs("latency=%d", read_latency));
+    void'($value$plusargs("wlatency=%d", write_latency));
+    void'($value$plusargs("bp=%d", backpressure));
+    if (read_latency < 1) read_latency = 1;
+    if (write_latency < 1) write_latency = 1;
+    if (backpressure > 95) backpressure = 95;
+  end
+
+  function automatic bit gap();
+    return backpressure != 0 && ($urandom % 100) < backpressure;
+  endfunction
+
+  // Nothing is in flight on any channel
+  function automatic bit idle();
+    return read_queue.size() == 0 && !s_axi_rvalid_o && write_queue.size() == 0
+        && write_beats_pending.size() == 0 && response_queue.size() == 0 && !s_axi_bvalid_o;
+  endfunction
+
+  function automatic void clear_state();
+    read_queue.delete();
+    write_queue.delete();
+    write_beats_pending.delete();
+    response_queue.delete();
+    read_beat_index  = 0;
+    write_beat_index = 0;
+    write_burst_resp = 2'b00;
+  endfunction
+
+  // Match one buffered W beat to the oldest open AW burst
+  function automatic void retire_write_beat();
+    write_beat_t beat;
+    logic [31:0] addr;
+    int unsigned resp;
+
+    beat = write_beats_pending.pop_front();
+    addr = write_queue[0].addr + write_beat_index * BeatBytes;
+    resp = esn_mem_resp(addr, 1) & 3;
+    if (resp == 0) esn_mem_write_beat(addr, beat.data, {16'h0, beat.strb});
+    else if (write_burst_resp == 2'b00) write_burst_resp = 2'(resp);
+    write_beats++;
+
+    if (beat.last != (write_beat_index == write_queue[0].len))
+      tb_error($sformatf(
+               "AXI memory: wlast %0d on beat %0d of a %0d-beat burst at 0x%08x",
+               beat.last,
+               write_beat_index,
+               write_queue[0].len + 1,
+               write_queue[0].addr
+               ));
+
+    if (write_beat_index == write_queue[0].len) begin
+      response_queue.push_back('{resp: write_burst_resp, due: cycle + 64'(write_latency) - 1});
+      void'(write_queue.pop_front());
+      write_beat_index = 0;
+      write_burst_resp = 2'b00;
+    end else begin
+      write_beat_index++;
+    end
+  endfunction
+
+  // Reset drops every burst in flight, like the memory system the block is reset with
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_state();
+      cycle <= 0;
+      s_axi_arready_o <= 1'b0;
+      s_axi_rvalid_o <= 1'b0;
+      s_axi_rdata_o <= '0;
+      s_axi_rresp_o <= 2'b00;
+      s_axi_rlast_o <= 1'b0;
+      s_axi_awready_o <= 1'b0;
+      s_axi_wready_o <= 1'b0;
+      s_axi_bvalid_o <= 1'b0;
+      s_axi_bresp_o <= 2'b00;
+    end else begin
+      cycle <= cycle + 1;
+
+      // Address channels
+      if (s_axi_arvalid_i && s_axi_arready_o) begin
+        read_queue.push_back('{addr: s_axi_araddr_i, len: 32'(s_axi_arlen_i),
+                             due: cycle + 64'(read_latency) - 1});
+        read_bursts++;
+      end
+      if (s_axi_awvalid_i && s_axi_awready_o) begin
+        write_queue.push_back('{addr: s_axi_awaddr_i, len: 32'(s_axi_awlen_i), due: 0});
+        write_bursts++;
+      end
+      if (s_axi_wvalid_i && s_axi_wready_o)
+        write_beats_pending.push_back('{data: s_axi_wdata_i, strb: s_axi_wstrb_i,
+                                      last: s_axi_wlast_i});
+
+      s_axi_arready_o <= read_queue.size() < ReadQueueDepth && !gap();
+      s_axi_awready_o <= write_queue.size() < WriteQueueDepth && !gap();
+      s_axi_wready_o  <= write_beats_pending.size() < WriteBeatDepth && !gap();
+
+      // Read data in request order
+      if (s_axi_rvalid_o && s_axi_rready_i) begin
+        read_beats++;
+        if (read_beat_index == read_queue[0].len) begin
+          void'(read_queue.pop_front());
+          read_beat_index = 0;
+        end else begin
+          read_beat_index++;
+        end
+      end
+      if (!s_axi_rvalid_o || s_axi_rready_i) begin
+        if (read_queue.size() != 0 && read_queue[0].due <= cycle && !gap()) begin
+          logic [ 31:0] addr;
+          bit   [127:0] data;
+          addr = read_queue[0].addr + read_beat_index * BeatBytes;
+          esn_mem_read_beat(addr, data);
+          s_axi_rdata_o  <= data;
+          s_axi_rresp_o  <= 2'(esn_mem_resp(addr, 0) & 3);
+          s_axi_rlast_o  <= read_beat_index == read_queue[0].len;
+          s_axi_rvalid_o <= 1'b1;
+        end else begin
+          s_axi_rvalid_o <= 1'b0;
+        end
+      end
+
+      // Write data, one beat a cycle once its burst address is known
+      if (write_queue.size() != 0 && write_beats_pending.size() != 0) retire_write_beat();
+
+      // Write responses
+      if (s_axi_bvalid_o && s_axi_bready_i) begin
+        void'(response_queue.pop_front());
+        write_responses++;
+      end
+      if (!s_axi_bvalid_o || s_axi_bready_i) begin
+        if (response_queue.size() != 0 && response_queue[0].due <= cycle && !gap()) begin
+          s_axi_bresp_o  <= response_queue[0].resp;
+          s_axi_bvalid_o <= 1'b1;
+        end else begin
+          s_axi_bvalid_o <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign s_axi_rid_o = '0;
+  assign s_axi_bid_o = '0;
+
+endmodule

@@ -1,0 +1,201 @@
+# Top-level esn_mem testbench: Verilator build and the named test lists
+
+TB_DIR := dv/tb
+TB_BUILD := $(BUILD)/tb
+TB_LOGS := $(TB_BUILD)/logs
+TB_BIN := $(TB_BUILD)/tb_esn_mem
+TB_SRCS := $(TB_DIR)/esn_tb_pkg.sv $(TB_DIR)/esn_axi_mem.sv $(TB_DIR)/esn_axi_chk.sv \
+  $(TB_DIR)/tb_esn_mem.sv
+TB_RTL ?= $(shell sed -e 's/\#.*//' rtl/esn_mem.f) $(wildcard rtl/checkers/*.sv)
+TB_VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+  -Wno-style --x-assign unique --x-initial unique -Irtl -Iinclude -CFLAGS -O2
+TB_RUNFLAGS := +verilator+rand+reset+2
+
+# The C side is C99, so it is compiled with its own flags and linked in as a library
+TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(MODEL_SRCS)))
+TB_MODEL_LIB ?= $(TB_BUILD)/libesn_model.a
+
+# Each test is a name and its plusargs: +test picks the sequence (chain, regs,
+# busy, repeat, abort, reset), +spec lists the chains separated by '|', and
+# +seed, +latency, +bp, +timeout and +verilator+seed (random flop and RAM
+# contents at time zero) are fixed per test.
+TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_code_widths \
+  top_channels top_maps top_timesteps top_latency_bp top_streams top_neuron top_busy \
+  top_repeat top_abort top_abort_write top_abort_early top_reset top_reset_write \
+  top_err_read top_err_write top_err_desc top_err_malformed top_err_masktable \
+  perf_target perf_skew
+TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
+  top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600
+TB_KNOWN_FAIL :=
+
+TB_K1 := k=1 s=1 wo=3; k=1 s=1 wo=4; k=1 s=1 wo=5; k=1 s=1 wo=6; k=1 s=1 wo=7; k=1 s=1 wo=8
+TB_K1_S2 := k=1 s=2 wo=3; k=1 s=2 wo=4; k=1 s=2 wo=5; k=1 s=2 wo=6; k=1 s=2 wo=7; k=1 s=2 wo=8
+TB_K3 := k=3 s=1 wo=3; k=3 s=1 p=0 wo=4; k=3 s=1 wo=5; k=3 s=1 wo=6; k=3 s=1 p=0 wo=7; k=3 s=1 wo=8
+TB_K3_S2 := k=3 s=2 p=0 wo=3; k=3 s=2 wo=4; k=3 s=2 wo=5; k=3 s=2 wo=6; k=3 s=2 wo=7; k=3 s=2 wo=8
+TB_K5 := k=5 s=1 wo=3; k=5 s=1 p=0 wo=4; k=5 s=1 wo=5; k=5 s=1 wo=6; k=5 s=1 p=0 wo=7; k=5 s=1 wo=8
+TB_K5_S2 := k=5 s=2 p=0 wo=3; k=5 s=2 wo=4; k=5 s=2 wo=5; k=5 s=2 wo=6; k=5 s=2 wo=7; k=5 s=2 wo=8
+TB_K7 := k=7 s=1 wo=3; k=7 s=1 p=0 wo=4; k=7 s=1 wo=5; k=7 s=1 wo=6; k=7 s=1 p=0 wo=7; k=7 s=1 wo=8
+TB_K7_S2 := k=7 s=2 p=0 wo=3; k=7 s=2 wo=4; k=7 s=2 wo=5; k=7 s=2 wo=6; k=7 s=2 wo=7; k=7 s=2 wo=8
+TB_TARGET_LAYER := h=32 w=32 cin=64 cout=64 k=3 s=1 p=1 t=4
+
+# Shapes
+TB_ARGS_top_smoke := +verilator+seed+1 +test=chain +seed=1 \
+  +spec="h=8 w=8 cin=16 cout=16 k=3 s=1 p=1 t=2"
+TB_ARGS_top_shapes := +verilator+seed+11 +test=chain +seed=11 +spec="h=24 w=20 cin=3 cout=20 \
+  k=5 s=2 p=2 t=3 wo=5; cout=33 k=3 s=1 p=1 wo=3; cout=7 k=1 s=1 p=0 wo=8 t=2; cout=16 k=7 s=1 \
+  p=3 wo=4; cout=40 k=3 s=2 p=0 wo=6 t=1"
+TB_ARGS_top_k1 := +verilator+seed+21 +test=chain +seed=21 \
+  +spec="h=16 w=20 $(TB_K1) | h=32 w=28 $(TB_K1_S2)"
+TB_ARGS_top_k3 := +verilator+seed+22 +test=chain +seed=22 \
+  +spec="h=16 w=20 $(TB_K3) | h=32 w=28 $(TB_K3_S2)"
+TB_ARGS_top_k5 := +verilator+seed+23 +test=chain +seed=23 \
+  +spec="h=16 w=20 $(TB_K5) | h=32 w=28 $(TB_K5_S2)"
+TB_ARGS_top_k7 := +verilator+seed+24 +test=chain +seed=24 \
+  +spec="h=16 w=20 $(TB_K7) | h=32 w=28 $(TB_K7_S2)"
+TB_ARGS_top_code_widths := +verilator+seed+25 +test=chain +seed=25 +spec="h=12 w=12 wi=3 wo=8 \
+  | h=12 w=12 wi=5 wo=7 | h=12 w=12 wi=6 wo=6 | h=12 w=12 wi=7 wo=5 | h=12 w=12 wi=8 wo=4 \
+  density=0.5"
+TB_ARGS_top_channels := +verilator+seed+31 +test=chain +seed=31 +spec="h=10 w=12 cin=20 \
+  cout=37 k=3 t=2; cout=17; cout=65 k=1; cout=1 | h=6 w=6 cin=1 cout=63 k=3; cout=128 k=1"
+TB_ARGS_top_maps := +verilator+seed+32 +test=chain +seed=32 +spec="h=1 w=1 cin=16 cout=16 k=3 \
+  p=1 t=2; cout=20 k=1 | h=1 w=128 cin=8 cout=16 k=3 t=1 | h=128 w=1 cin=8 cout=16 k=3 t=1"
+TB_ARGS_top_timesteps := +verilator+seed+33 +test=chain +seed=33 \
+  +spec="h=8 w=8 t=1 | h=6 w=6 t=32 density=0.3"
+TB_ARGS_top_latency_bp := +verilator+seed+34 +test=chain +seed=34 +latency=250 +bp=30 \
+  +spec="h=16 w=16 cin=32 cout=32 k=3 t=3; cout=24 k=3 s=2"
+TB_ARGS_top_streams := +verilator+seed+35 +test=chain +seed=35 +bp=10 +spec="h=12 w=40 wi=3 \
+  extpad=0.5 edge=0.3 density=0.05 | h=12 w=20 wi=8 edge=0.5 density=0.99 | h=8 w=8 density=0 \
+  | h=8 w=8 retain=0 | h=10 w=10 cout=32 pretain=0.3 retain=0.9 junk=1 wdensity=0.5"
+TB_ARGS_top_neuron := +verilator+seed+36 +test=chain +seed=36 +spec="h=8 w=8 cout=24 cls=1 \
+  mem=0 | h=8 w=8 reset=zero leak=0 thr=1 | h=8 w=8 leak=255 thr=32767 wmin=-128 wmax=127"
+
+# Control, abort and reset
+TB_ARGS_top_regs := +verilator+seed+2 +test=regs +seed=2
+TB_ARGS_top_busy := +verilator+seed+41 +test=busy +seed=41 +bp=20 \
+  +spec="h=12 w=12 cin=32 cout=32 t=2; cout=16"
+TB_ARGS_top_repeat := +verilator+seed+42 +test=repeat +seed=42 \
+  +spec="h=10 w=10 cin=16 cout=20 t=2 | h=8 w=8; cout=8 k=1"
+TB_ARGS_top_abort := +verilator+seed+43 +test=abort +seed=43 +after_reads=40 \
+  +spec="h=16 w=16 cin=32 cout=32 t=2; cout=16 | h=8 w=8"
+TB_ARGS_top_abort_write := +verilator+seed+44 +test=abort +seed=44 +after_writes=3 +bp=25 \
+  +abort_both=1 +spec="h=16 w=16 cin=32 cout=32 t=2; cout=16"
+TB_ARGS_top_abort_early := +verilator+seed+45 +test=abort +seed=45 +after_cycles=3 \
+  +spec="h=8 w=8 cin=16 cout=16"
+TB_ARGS_top_reset := +verilator+seed+46 +test=reset +seed=46 +after_reads=30 +bp=20 \
+  +spec="@base=0 @gap=0 h=16 w=16 cin=32 cout=32 t=2; cout=16"
+TB_ARGS_top_reset_write := +verilator+seed+47 +test=reset +seed=47 +after_writes=5 \
+  +spec="@base=0 @gap=0 h=12 w=12 cin=16 cout=32 t=2 | h=8 w=8"
+
+# Errors, each chain followed by the same chain without the fault
+TB_ARGS_top_err_read := +verilator+seed+51 +test=chain +seed=51 +bp=10 \
+  +spec="@err=read:weight:3 h=12 w=12 cin=32 cout=32; cout=16 | @err=read:input:5 h=8 w=8 \
+  | @err=read:mask:1:1 @resp=decerr h=8 w=8; cout=8 | @err=read:rowptr:2 h=8 w=8 \
+  | @err=read:desc:9 h=8 w=8; h=8 w=8"
+TB_ARGS_top_err_write := +verilator+seed+52 +test=chain +seed=52 \
+  +spec="@err=write:output:4 h=12 w=12 cin=32 cout=32; cout=16 \
+  | @err=write:membrane:2 @resp=decerr h=8 w=8 | @err=write:count:1 h=8 w=8 cls=1"
+TB_ARGS_top_err_desc := +verilator+seed+53 +test=chain +seed=53 +latency=40 \
+  +spec="@desc=height h=8 w=8 | @desc=width:1 h=8 w=8; h=8 w=8 | @desc=cin | @desc=cout \
+  | @desc=kernel | @desc=stride | @desc=pad | @desc=timesteps | @desc=inw | @desc=outw \
+  | @desc=thresh | @desc=shape | @desc=align:1 h=8 w=8; h=8 w=8 | @desc=next h=8 w=8; h=8 w=8"
+TB_ARGS_top_err_malformed := +verilator+seed+54 +test=chain +seed=54 \
+  +spec="@malformed=len0 @malformed=lenbig h=12 w=12 t=2 | @malformed=offlow \
+  @malformed=offend h=12 w=12 | @malformed=overlap:2 @malformed=count h=12 w=12 \
+  | @malformed=short @malformed=column:2 h=12 w=12"
+TB_ARGS_top_err_masktable := +verilator+seed+55 +test=chain +seed=55 \
+  +spec="@masktable=decrease h=8 w=8 | @masktable=rowfull:1 h=8 w=8; h=8 w=8"
+
+# Performance against the requirements
+TB_ARGS_perf_target := +verilator+seed+61 +test=chain +seed=61 +perf=adds \
+  +spec="$(TB_TARGET_LAYER) density=0.1 retain=0.5"
+TB_ARGS_perf_skew := +verilator+seed+62 +test=chain +seed=62 +perf=spu +thin=4 \
+  +spec="$(TB_TARGET_LAYER) density=0.4 retain=0.5"
+
+# Long runs
+TB_ARGS_top_channels_512 := +verilator+seed+71 +test=chain +seed=71 \
+  +spec="h=4 w=4 cin=512 cout=512 k=3 t=1 density=0.2" +timeout=20000000
+TB_ARGS_top_map_128 := +verilator+seed+72 +test=chain +seed=72 \
+  +spec="h=128 w=128 cin=16 cout=16 k=3 t=2 density=0.05" +timeout=20000000
+TB_ARGS_top_abort_streamed := +verilator+seed+73 +test=abort +seed=73 +after_reads=200 \
+  +spec="$(TB_TARGET_LAYER) density=0.1" +timeout=20000000
+TB_ARGS_top_reset_streamed := +verilator+seed+74 +test=reset +seed=74 +after_writes=20 \
+  +spec="@base=0 @gap=0 $(TB_TARGET_LAYER) density=0.1" +timeout=20000000
+TB_ARGS_top_random_1 := +verilator+seed+75 +test=chain +seed=75 +bp=15 \
+  +spec="h=20 w=18 cin=24 cout=40 k=5 s=1 t=5 density=0.15; cout=18 k=3 s=2 wo=6; cout=70 k=1"
+TB_ARGS_top_random_2 := +verilator+seed+76 +test=chain +seed=76 +bp=40 +latency=100 \
+  +spec="h=30 w=9 cin=5 cout=48 k=7 s=2 t=4 wi=5 wo=3; cout=16 k=3 wo=7; cout=33 k=5 p=0"
+TB_ARGS_top_random_3 := +verilator+seed+77 +test=repeat +seed=77 +bp=5 \
+  +spec="h=14 w=27 cin=48 cout=24 k=3 t=8 density=0.3 | h=40 w=40 cin=16 cout=16 k=1 t=3"
+TB_ARGS_top_latency_1 := +verilator+seed+78 +test=chain +seed=78 +latency=1 +wlatency=1 \
+  +spec="h=16 w=16 cin=32 cout=32 k=3 t=3; cout=24 k=3 s=2"
+TB_ARGS_top_latency_600 := +verilator+seed+79 +test=chain +seed=79 +latency=600 +bp=50 \
+  +spec="h=16 w=16 cin=32 cout=32 k=3 t=3; cout=24 k=3 s=2" +timeout=20000000
+
+.PHONY: tb-build tb-list test-top test-top-long
+
+$(TB_BUILD)/model/%.o: $(MODEL_DIR)/%.c $(MODEL_HDRS)
+	@mkdir -p $(dir $@)
+	$(or $(MODEL_CC),gcc) $(MODEL_CFLAGS) -c -o $@ $<
+
+$(TB_BUILD)/libesn_model.a: $(TB_MODEL_OBJS)
+	@test -n "$(strip $(TB_MODEL_OBJS))" || { echo "tb: no C model sources (MODEL_SRCS)"; exit 1; }
+	rm -f $@
+	ar rcs $@ $^
+
+$(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
+	@mkdir -p $(TB_BUILD)
+	$(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_BUILD) -o tb_esn_mem --top-module tb_esn_mem \
+	  $(TB_RTL) $(TB_SRCS) $(abspath $(TB_MODEL_LIB)) > $(TB_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(TB_BUILD)/build.log; exit 1; }
+
+tb-build: $(TB_BIN)
+
+tb-list:
+	@for name in $(TB_TESTS) $(TB_TESTS_LONG); do echo $$name; done
+
+# One test, in the foreground, failing like the test does
+tb-%: $(TB_BIN)
+	$(if $(TB_ARGS_$*),,$(error tb: no test named $*))
+	$(TB_BIN) $(TB_RUNFLAGS) $(TB_ARGS_$*) +name=$*
+
+# One test of a list, with its log and exit status kept for the summary
+tb-result-%: $(TB_BIN)
+	@mkdir -p $(TB_LOGS)
+	@$(TB_BIN) $(TB_RUNFLAGS) $(TB_ARGS_$*) +name=$* > $(TB_LOGS)/$*.log 2>&1; \
+	  echo $$? > $(TB_LOGS)/$*.status; \
+	  grep -E '^(PASS|FAIL) ' $(TB_LOGS)/$*.log | tail -1 \
+	  || echo "FAIL $* (no result line, exit status $$(cat $(TB_LOGS)/$*.status))"
+
+# A test passes only with exit status 0 and its PASS line. Known failures
+# still run and are listed, but do not fail the suite.
+define TB_SUMMARY
+passed=0; failed=0; known=0; failures=""; \
+for name in $(1); do \
+  log=$(TB_LOGS)/$$name.log; \
+  status=$$(cat $(TB_LOGS)/$$name.status 2>/dev/null || echo 1); \
+  if [ "$$status" = 0 ] && grep -q "^PASS $$name " $$log; then result=pass; else result=fail; fi; \
+  case " $(TB_KNOWN_FAIL) " in *" $$name "*) listed=1;; *) listed=0;; esac; \
+  if [ $$result = pass ]; then \
+    passed=$$((passed + 1)); \
+    [ $$listed = 1 ] && echo "note: $$name passes but is listed in TB_KNOWN_FAIL"; \
+  elif [ $$listed = 1 ]; then \
+    known=$$((known + 1)); echo "known failure: $$name"; \
+  else \
+    failed=$$((failed + 1)); failures="$$failures $$name"; \
+  fi; \
+done; \
+grep -h '^PERF ' $(addprefix $(TB_LOGS)/,$(addsuffix .log,$(1))) 2>/dev/null; \
+echo "$(2): $$passed passed, $$failed failed"; \
+[ $$known = 0 ] || echo "$(2): $$known known failures"; \
+[ $$failed = 0 ] || { echo "$(2): failing:$$failures (logs in $(TB_LOGS))"; exit 1; }
+endef
+
+test-top: $(TB_BIN)
+	@rm -f $(addprefix $(TB_LOGS)/,$(addsuffix .status,$(TB_TESTS)))
+	@$(MAKE) --no-print-directory -j 2 $(addprefix tb-result-,$(TB_TESTS))
+	@$(call TB_SUMMARY,$(TB_TESTS),test-top)
+
+test-top-long: $(TB_BIN)
+	@rm -f $(addprefix $(TB_LOGS)/,$(addsuffix .status,$(TB_TESTS_LONG)))
+	@$(MAKE) --no-print-directory -j 2 $(addprefix tb-result-,$(TB_TESTS_LONG))
+	@$(call TB_SUMMARY,$(TB_TESTS_LONG),test-top-long)

@@ -1,0 +1,858 @@
+// Top-level testbench of esn_mem
+module tb_esn_mem;
+
+  import esn_tb_pkg::*;
+
+  localparam realtime ClockHalfPeriod = 0.938ns;
+  localparam realtime DriveSkew = 0.05ns;
+  localparam int unsigned ApbWaitLimit = 64;
+  localparam int unsigned PollInterval = 256;
+  localparam longint unsigned CycleTolerance = 8;
+  localparam int unsigned ResetCycles = 4;
+  localparam logic [31:0] IrqChainEnd = IrqDone | IrqError | IrqAborted;
+  localparam int unsigned RegisterCount = (RegLastMapped >> 2) + 1;
+
+  // Requirements on the performance targets
+  localparam real AddsPerPeakRequired = 0.35;
+  localparam real SpuUtilizationRequired = 0.6;
+
+  // Clock, reset and cycle count
+  logic clk_i;
+  logic rst_ni;
+  longint unsigned cycle = 0;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #(ClockHalfPeriod) clk_i = ~clk_i;
+  end
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    sim_cycle <= cycle + 1;
+  end
+
+  // DUT ports
+  logic         irq_o;
+  logic         apb_psel;
+  logic         apb_penable;
+  logic         apb_pwrite;
+  logic [ 11:0] apb_paddr;
+  logic [ 31:0] apb_pwdata;
+  logic [  3:0] apb_pstrb;
+  logic         apb_pready;
+  logic [ 31:0] apb_prdata;
+  logic         apb_pslverr;
+  logic [  3:0] m_axi_arid;
+  logic [ 31:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
+  logic [  3:0] m_axi_awid;
+  logic [ 31:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [ 15:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [  3:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+
+  esn_mem u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .irq_o          (irq_o),
+      .apb_psel_i     (apb_psel),
+      .apb_penable_i  (apb_penable),
+      .apb_pwrite_i   (apb_pwrite),
+      .apb_paddr_i    (apb_paddr),
+      .apb_pwdata_i   (apb_pwdata),
+      .apb_pstrb_i    (apb_pstrb),
+      .apb_pready_o   (apb_pready),
+      .apb_prdata_o   (apb_prdata),
+      .apb_pslverr_o  (apb_pslverr),
+      .m_axi_arid_o   (m_axi_arid),
+      .m_axi_araddr_o (m_axi_araddr),
+      .m_axi_arlen_o  (m_axi_arlen),
+      .m_axi_arsize_o (m_axi_arsize),
+      .m_axi_arburst_o(m_axi_arburst),
+      .m_axi_arvalid_o(m_axi_arvalid),
+      .m_axi_arready_i(m_axi_arready),
+      .m_axi_rid_i    (m_axi_rid),
+      .m_axi_rdata_i  (m_axi_rdata),
+      .m_axi_rresp_i  (m_axi_rresp),
+      .m_axi_rlast_i  (m_axi_rlast),
+      .m_axi_rvalid_i (m_axi_rvalid),
+      .m_axi_rready_o (m_axi_rready),
+      .m_axi_awid_o   (m_axi_awid),
+      .m_axi_awaddr_o (m_axi_awaddr),
+      .m_axi_awlen_o  (m_axi_awlen),
+      .m_axi_awsize_o (m_axi_awsize),
+      .m_axi_awburst_o(m_axi_awburst),
+      .m_axi_awvalid_o(m_axi_awvalid),
+      .m_axi_awready_i(m_axi_awready),
+      .m_axi_wdata_o  (m_axi_wdata),
+      .m_axi_wstrb_o  (m_axi_wstrb),
+      .m_axi_wlast_o  (m_axi_wlast),
+      .m_axi_wvalid_o (m_axi_wvalid),
+      .m_axi_wready_i (m_axi_wready),
+      .m_axi_bid_i    (m_axi_bid),
+      .m_axi_bresp_i  (m_axi_bresp),
+      .m_axi_bvalid_i (m_axi_bvalid),
+      .m_axi_bready_o (m_axi_bready)
+  );
+
+  esn_axi_mem u_memory (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s_axi_araddr_i (m_axi_araddr),
+      .s_axi_arlen_i  (m_axi_arlen),
+      .s_axi_arvalid_i(m_axi_arvalid),
+      .s_axi_arready_o(m_axi_arready),
+      .s_axi_rid_o    (m_axi_rid),
+      .s_axi_rdata_o  (m_axi_rdata),
+      .s_axi_rresp_o  (m_axi_rresp),
+      .s_axi_rlast_o  (m_axi_rlast),
+      .s_axi_rvalid_o (m_axi_rvalid),
+      .s_axi_rready_i (m_axi_rready),
+      .s_axi_awaddr_i (m_axi_awaddr),
+      .s_axi_awlen_i  (m_axi_awlen),
+      .s_axi_awvalid_i(m_axi_awvalid),
+      .s_axi_awready_o(m_axi_awready),
+      .s_axi_wdata_i  (m_axi_wdata),
+      .s_axi_wstrb_i  (m_axi_wstrb),
+      .s_axi_wlast_i  (m_axi_wlast),
+      .s_axi_wvalid_i (m_axi_wvalid),
+      .s_axi_wready_o (m_axi_wready),
+      .s_axi_bid_o    (m_axi_bid),
+      .s_axi_bresp_o  (m_axi_bresp),
+      .s_axi_bvalid_o (m_axi_bvalid),
+      .s_axi_bready_i (m_axi_bready)
+  );
+
+  esn_axi_chk u_axi_chk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .arid      (m_axi_arid),
+      .araddr    (m_axi_araddr),
+      .arlen     (m_axi_arlen),
+      .arsize    (m_axi_arsize),
+      .arburst   (m_axi_arburst),
+      .arvalid   (m_axi_arvalid),
+      .arready   (m_axi_arready),
+      .rdata     (m_axi_rdata),
+      .rresp     (m_axi_rresp),
+      .rlast     (m_axi_rlast),
+      .rvalid    (m_axi_rvalid),
+      .rready    (m_axi_rready),
+      .awid      (m_axi_awid),
+      .awaddr    (m_axi_awaddr),
+      .awlen     (m_axi_awlen),
+      .awsize    (m_axi_awsize),
+      .awburst   (m_axi_awburst),
+      .awvalid   (m_axi_awvalid),
+      .awready   (m_axi_awready),
+      .wdata     (m_axi_wdata),
+      .wstrb     (m_axi_wstrb),
+      .wlast     (m_axi_wlast),
+      .wvalid    (m_axi_wvalid),
+      .wready    (m_axi_wready),
+      .bresp     (m_axi_bresp),
+      .bvalid    (m_axi_bvalid),
+      .bready    (m_axi_bready),
+      .apb_pready(apb_pready),
+      .irq       (irq_o)
+  );
+
+  // Test settings
+  string test_kind;
+  string test_name;
+  string spec_list;
+  string chain_specs[$];
+  string perf_kind;
+  int unsigned seed;
+  longint unsigned timeout_cycles;
+  longint unsigned after_cycles;
+  longint unsigned after_reads;
+  longint unsigned after_writes;
+  bit abort_both;
+  int unsigned thin_rows;
+
+  // Chain state
+  logic [31:0] chain_base;
+  longint unsigned start_cycle;
+  longint unsigned end_cycle;
+  longint unsigned irq_rise_cycle = 0;
+  bit flushing_seen;
+  logic [31:0] register_values[RegisterCount];
+  string perf_result;
+
+  // APB statistics
+  int unsigned apb_last_waits;
+  int unsigned apb_transfers;
+  int unsigned apb_off_timing;
+
+  // Interrupt edge
+  logic irq_q;
+
+  always @(posedge clk_i) begin
+    irq_q <= irq_o;
+    if (irq_o && !irq_q) irq_rise_cycle <= cycle;
+  end
+
+  // Test end
+  function automatic void finish_test();
+    string line;
+    line = $sformatf("%s cycles=%0d", test_name, cycle);
+    if (perf_result != "") line = {line, " ", perf_result};
+    if (error_count == 0) begin
+      $display("PASS %s", line);
+      $finish;
+    end else begin
+      $display("FAIL %s errors=%0d", line, error_count);
+      $fatal(1, "%s failed", test_name);
+    end
+  endfunction
+
+  // Watchdog and error limit
+  always @(posedge clk_i) begin
+    if (cycle >= timeout_cycles) begin
+      tb_error($sformatf("watchdog: test still running after %0d cycles", cycle));
+      finish_test();
+    end
+    if (error_count >= ErrorLimit) begin
+      $display("stopping after %0d errors", error_count);
+      finish_test();
+    end
+  end
+
+  // APB master. Every task starts on a clock edge. Inputs change one skew after the edge,
+  // with blocking assignments, because Verilator loses an NBA from a resumed task when an
+  // earlier NBA in the same time step wrote the same variable.
+  task automatic apb_access(input bit write, input int unsigned offset, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+    int unsigned waits = 0;
+
+    #(DriveSkew);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = 12'(offset);
+    apb_pwdata = write ? wdata : $urandom;
+    apb_pstrb = write ? strb : 4'h0;
+    @(posedge clk_i);
+
+    #(DriveSkew);
+    apb_penable = 1'b1;
+    @(posedge clk_i);
+    while (!apb_pready && waits < ApbWaitLimit) begin
+      waits++;
+      @(posedge clk_i);
+    end
+    if (!apb_pready) tb_error($sformatf("APB access to 0x%03x got no pready", offset));
+
+    rdata = apb_prdata;
+    slverr = apb_pslverr;
+    apb_last_waits = waits;
+    apb_transfers++;
+    if (waits != 1) apb_off_timing++;
+    #(DriveSkew);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic reg_write(input int unsigned offset, input logic [31:0] value);
+    logic [31:0] ignored;
+    bit slverr;
+    apb_access(1'b1, offset, value, 4'hF, ignored, slverr);
+    if (slverr) tb_error($sformatf("pslverr on write of 0x%08x to 0x%03x", value, offset));
+  endtask
+
+  task automatic reg_read(input int unsigned offset, output logic [31:0] value);
+    bit slverr;
+    apb_access(1'b0, offset, '0, 4'h0, value, slverr);
+    if (slverr) tb_error($sformatf("pslverr on read of 0x%03x", offset));
+  endtask
+
+  task automatic reg_expect(input int unsigned offset, input logic [31:0] expected,
+                            input logic [31:0] mask, input string what);
+    logic [31:0] value;
+    reg_read(offset, value);
+    if ((value & mask) != (expected & mask))
+      tb_error($sformatf(
+               "%s: register 0x%03x reads 0x%08x, expected 0x%08x (mask 0x%08x)",
+               what,
+               offset,
+               value,
+               expected,
+               mask
+               ));
+  endtask
+
+  // Register snapshot
+  function automatic logic [31:0] snapshot(int unsigned offset);
+    return register_values[offset>>2];
+  endfunction
+
+  function automatic longint unsigned snapshot_pair(int unsigned low_offset);
+    return {snapshot(low_offset + 4), snapshot(low_offset)};
+  endfunction
+
+  // Every mapped register in address order, so that each low word is read before its high word
+  task automatic read_all_registers();
+    for (int unsigned index = 0; index < RegisterCount; index++)
+      if (reg_mapped(index * 4)) reg_read(index * 4, register_values[index]);
+      else register_values[index] = '0;
+  endtask
+
+  // Reset of the block and the memory together
+  task automatic apply_reset(input bit mid_cycle);
+    if (mid_cycle) repeat (1 + $urandom % 1800) #1ps;
+    else @(negedge clk_i);
+    rst_ni = 1'b0;
+    repeat (ResetCycles) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  // Returns on the edge after which the block is out of reset
+  task automatic wait_reset_exit();
+    repeat (2) @(posedge clk_i);
+  endtask
+
+  // Empties all but one row in thin_rows of every input region after timestep 0, so that
+  // timestep 0 carries about thin_rows times the spikes of each later one. An emptied row keeps
+  // its offset and gets a length of one beat and a header of zero counts.
+  task automatic thin_later_timesteps();
+    bit [127:0] beat;
+    logic [31:0] words[8];
+    int unsigned height;
+    int unsigned blocks;
+    int unsigned timesteps;
+    logic [31:0] region;
+    logic [31:0] entry_addr;
+    logic [31:0] entry;
+
+    for (int unsigned index = 0; index < 2; index++) begin
+      esn_mem_read_beat(chain_base + index * 16, beat);
+      for (int unsigned word = 0; word < 4; word++) words[index*4+word] = beat[word*32+:32];
+    end
+    height = 32'(words[0][7:0]);
+    blocks = (32'(words[0][25:16]) + 15) / 16;
+    timesteps = 32'(words[1][24:19]);
+
+    for (int unsigned t = 1; t < timesteps; t++) begin
+      for (int unsigned block = 0; block < blocks; block++) begin
+        region = words[4] + t * words[5] + block * words[6];
+        for (int unsigned row = 0; row < height; row++) begin
+          if (row % thin_rows == 0) continue;
+          entry_addr = region + row * 4;
+          esn_mem_read_beat(entry_addr & ~32'hF, beat);
+          entry = beat[entry_addr[3:2]*32+:32];
+          entry[31:24] = 8'd1;
+          beat[entry_addr[3:2]*32+:32] = entry;
+          esn_mem_write_beat(entry_addr & ~32'hF, beat, 32'hFFFF);
+          esn_mem_write_beat(region + 16 * entry[23:0], '0, 32'hFFFF);
+        end
+      end
+    end
+    if (esn_scenario_rebase() != 0) tb_error("model rebase after thinning failed");
+  endtask
+
+  // Scenario and START
+  task automatic build_chain(input int unsigned index);
+    int status;
+    int known;
+    status = esn_scenario_build(chain_specs[index], seed + index);
+    if (status != 0) begin
+      tb_error($sformatf("scenario build returned %0d for \"%s\"", status, chain_specs[index]));
+      finish_test();
+    end
+    chain_base = esn_scenario_chain_base();
+    if (index == 0 && thin_rows > 1) thin_later_timesteps();
+    $display("[%0d] chain %0d seed %0d base 0x%08x: %s", cycle, index, seed + index, chain_base,
+             chain_specs[index]);
+    $display("[%0d] model: ERR_CODE %0d LAYERS_DONE %0d EVENTS %0d ADDS %0d", cycle,
+             esn_expect_reg(RegErrCode, known), esn_expect_reg(RegLayersDone, known),
+             esn_expect_reg(RegEventsLo, known), esn_expect_reg(RegAddsLo, known));
+  endtask
+
+  task automatic start_chain(input logic [31:0] ctrl);
+    reg_write(RegChainBase, chain_base);
+    reg_write(RegIrqEnable, IrqChainEnd);
+    reg_write(RegCtrl, ctrl);
+    start_cycle   = cycle;
+    flushing_seen = 1'b0;
+  endtask
+
+  // End of chain by interrupt, or by STATUS alone when the interrupt is already up or disabled
+  task automatic wait_chain_end(input bit use_irq);
+    logic [31:0] status;
+    forever begin
+      if (use_irq && irq_o) break;
+      reg_read(RegStatus, status);
+      if ((status & StatusFlushing) != 0) flushing_seen = 1'b1;
+      if ((status & StatusBusy) == 0) begin
+        if (use_irq && !irq_o) tb_error("STATUS.BUSY is low but irq_o is not asserted");
+        break;
+      end
+      for (int unsigned i = 0; i < PollInterval && !(use_irq && irq_o); i++) @(posedge clk_i);
+    end
+    if (use_irq) begin
+      @(posedge clk_i);
+      end_cycle = irq_rise_cycle;
+    end else begin
+      end_cycle = cycle;
+    end
+  endtask
+
+  // Abort and reset trigger
+  task automatic wait_for_traffic(input string what);
+    longint unsigned first_cycle = cycle;
+    longint unsigned first_reads = u_memory.read_bursts;
+    longint unsigned first_writes = u_memory.write_beats;
+    forever begin
+      @(posedge clk_i);
+      if (irq_o) begin
+        tb_error($sformatf("chain ended before the %s trigger", what));
+        break;
+      end
+      if (after_cycles != 0 && cycle - first_cycle >= after_cycles) break;
+      if (after_reads != 0 && u_memory.read_bursts - first_reads >= after_reads) break;
+      if (after_writes != 0 && u_memory.write_beats - first_writes >= after_writes) break;
+    end
+    $display("[%0d] %s %0d cycles after START, %0d read bursts and %0d write beats so far", cycle,
+             what, cycle - start_cycle, u_memory.read_bursts, u_memory.write_beats);
+  endtask
+
+  // irq_o follows IRQ_STATUS and IRQ_ENABLE, then W1C clears every bit
+  task automatic check_irq_line(input logic [31:0] irq_status);
+    logic [31:0] enable;
+    for (int bit_index = 0; bit_index < 4; bit_index++) begin
+      enable = 32'h1 << bit_index;
+      reg_write(RegIrqEnable, enable);
+      repeat (2) @(posedge clk_i);
+      if (irq_o != ((irq_status & enable) != 0))
+        tb_error($sformatf(
+                 "irq_o %0d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", irq_o, irq_status, enable));
+    end
+
+    reg_write(RegIrqStatus, IrqMemBits);
+    reg_expect(RegIrqStatus, '0, IrqMemBits, "IRQ_STATUS after clear");
+    reg_write(RegIrqEnable, IrqChainEnd);
+    repeat (2) @(posedge clk_i);
+    if (irq_o) tb_error("irq_o still asserted after IRQ_STATUS was cleared");
+  endtask
+
+  // Registers and memory against the model once the chain has ended
+  task automatic check_chain_end(input bit use_irq);
+    logic [31:0] expected;
+    int known;
+    int mismatches;
+    longint unsigned chain_cycles = end_cycle - start_cycle;
+    longint unsigned busy_cycles;
+    longint unsigned adds;
+
+    if (!u_memory.idle()) tb_error("AXI bursts still in flight after the chain ended");
+    read_all_registers();
+    if ((snapshot(RegStatus) & (StatusBusy | StatusFlushing)) != 0)
+      tb_error($sformatf("STATUS 0x%08x after the chain ended", snapshot(RegStatus)));
+    if (snapshot(RegId) != IdValue) tb_error($sformatf("ID reads 0x%08x", snapshot(RegId)));
+
+    // Every register the model predicts
+    for (int unsigned offset = 0; offset < RegisterCount * 4; offset += 4) begin
+      if (!reg_mapped(offset)) continue;
+      expected = esn_expect_reg(offset, known);
+      if (known == 0) continue;
+      if (snapshot(offset) != expected)
+        tb_error(
+            $sformatf(
+            "register 0x%03x reads 0x%08x, model expects 0x%08x", offset, snapshot(offset), expected
+            ));
+    end
+
+    // Bounds on the counters the model leaves open
+    busy_cycles = snapshot_pair(RegCyclesLo);
+    adds = snapshot_pair(RegAddsLo);
+    if (use_irq && (busy_cycles + CycleTolerance < chain_cycles
+                    || busy_cycles > chain_cycles + CycleTolerance))
+      tb_error(
+          $sformatf(
+          "CYCLES %0d but the chain took %0d cycles from START to irq_o", busy_cycles, chain_cycles
+          ));
+    for (int unsigned spu = 0; spu < SpuCount; spu++)
+      if (64'(snapshot(RegSpuBusy0 + spu * 4)) > busy_cycles)
+        tb_error(
+            $sformatf(
+            "SPU_BUSY%0d %0d above CYCLES %0d", spu, snapshot(RegSpuBusy0 + spu * 4), busy_cycles));
+    if (adds > busy_cycles * PeakAddsPerCycle)
+      tb_error($sformatf("ADDS %0d above the peak for %0d cycles", adds, busy_cycles));
+
+    // Memory written by the chain
+    mismatches = esn_scenario_check();
+    if (mismatches != 0)
+      tb_error($sformatf("%0d bytes of memory differ from the model", mismatches));
+
+    $display("[%0d] chain ended after %0d cycles: IRQ_STATUS 0x%0x ERR_CODE %0d ERR_ADDR 0x%08x",
+             cycle, chain_cycles, snapshot(RegIrqStatus), snapshot(RegErrCode), snapshot(RegErrAddr
+             ));
+    $display("[%0d] LAYERS_DONE %0d MALFORMED_ROWS %0d CYCLES %0d EVENTS %0d ADDS %0d", cycle,
+             snapshot(RegLayersDone), snapshot(RegMalformedRows), busy_cycles, snapshot_pair(
+             RegEventsLo), adds);
+  endtask
+
+  // Performance figures of the chain just checked, against the requirements
+  task automatic report_performance();
+    real busy_cycles = real'(snapshot_pair(RegCyclesLo));
+    real adds = real'(snapshot_pair(RegAddsLo));
+    real events = real'(snapshot_pair(RegEventsLo));
+    real spu_busy = 0.0;
+    real adds_per_peak;
+    real utilization;
+    real events_per_spu_cycle;
+
+    for (int unsigned spu = 0; spu < SpuCount; spu++)
+      spu_busy += real'(snapshot(RegSpuBusy0 + spu * 4));
+    if (busy_cycles == 0.0) begin
+      tb_error("CYCLES is zero, no performance figure");
+      return;
+    end
+    adds_per_peak = adds / (PeakAddsPerCycle * busy_cycles);
+    utilization = spu_busy / (SpuCount * busy_cycles);
+    events_per_spu_cycle = events / (SpuCount * busy_cycles);
+
+    $display({"PERF %s: ADDS/(512*CYCLES) %.3f, SPU utilization %.3f, ",
+              "events per cycle per SPU %.3f, events per busy SPU cycle %.3f (make tb-%s)"},
+               test_name, adds_per_peak, utilization, events_per_spu_cycle,
+               spu_busy == 0.0 ? 0.0 : events / spu_busy, test_name);
+
+    case (perf_kind)
+      "adds": begin
+        perf_result =
+            $sformatf("adds_per_peak=%.3f required=%.2f", adds_per_peak, AddsPerPeakRequired);
+        if (adds_per_peak < AddsPerPeakRequired)
+          tb_error($sformatf(
+                   "%.3f of the 512-add peak is below the required %.2f",
+                   adds_per_peak,
+                   AddsPerPeakRequired
+                   ));
+      end
+      "spu": begin
+        perf_result =
+            $sformatf("spu_utilization=%.3f required=%.2f", utilization, SpuUtilizationRequired);
+        if (utilization < SpuUtilizationRequired)
+          tb_error(
+              $sformatf(
+              "SPU utilization %.3f is below the required %.2f", utilization, SpuUtilizationRequired
+              ));
+      end
+      default: perf_result = $sformatf("events_per_spu_cycle=%.3f", events_per_spu_cycle);
+    endcase
+  endtask
+
+  // One chain from START to the final checks. A chain that stopped on an error runs again
+  // after the model is rebased, which disarms an injected AXI error.
+  task automatic run_chain(input int unsigned index, input logic [31:0] ctrl);
+    build_chain(index);
+    start_chain(ctrl);
+    wait_chain_end(1'b1);
+    check_chain_end(1'b1);
+    check_irq_line(snapshot(RegIrqStatus));
+
+    if ((snapshot(RegIrqStatus) & IrqError) != 0) begin
+      if (esn_scenario_rebase() != 0) tb_error("model rebase failed");
+      $display("[%0d] chain %0d again after its error", cycle, index);
+      start_chain(ctrl);
+      wait_chain_end(1'b1);
+      check_chain_end(1'b1);
+      check_irq_line(snapshot(RegIrqStatus));
+    end
+  endtask
+
+  // Register access rules
+  task automatic test_registers();
+    logic [31:0] value;
+    logic [31:0] original;
+    logic [31:0] pattern;
+    bit slverr;
+    int unsigned unmapped[8] = '{'h028, 'h02C, 'h048, 'h05C, 'h080, 'h0FC, 'h200, 'hFFC};
+    int unsigned read_only[10] = '{
+        RegId,
+        RegStatus,
+        RegErrCode,
+        RegErrAddr,
+        RegMalformedRows,
+        RegLayersDone,
+        RegCyclesLo,
+        RegEventsLo,
+        RegAddsLo,
+        RegSpuBusy0
+    };
+
+    reg_expect(RegId, IdValue, '1, "ID");
+    reg_expect(RegId | 3, IdValue, '1, "ID with paddr[1:0] set");
+    reg_expect(RegCtrl, '0, '1, "CTRL");
+    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS when idle");
+
+    // Read-write registers
+    for (int i = 0; i < 4; i++) begin
+      pattern = $urandom;
+      reg_write(RegChainBase, pattern);
+      reg_expect(RegChainBase, pattern & ~32'hF, '1, "CHAIN_BASE");
+      reg_write(RegIrqEnable, pattern);
+      reg_expect(RegIrqEnable, pattern, IrqMemBits, "IRQ_ENABLE");
+    end
+    reg_write(RegIrqEnable, '0);
+
+    // Partial strobes write nothing
+    reg_write(RegChainBase, 32'h0001_2340);
+    apb_access(1'b1, RegChainBase, 32'hFFFF_FFF0, 4'h7, value, slverr);
+    reg_expect(RegChainBase, 32'h0001_2340, '1, "CHAIN_BASE after a write with pstrb 0x7");
+
+    // Read-only registers
+    foreach (read_only[i]) begin
+      reg_read(read_only[i], original);
+      reg_write(read_only[i], ~original);
+      reg_expect(read_only[i], original, '1, "read-only register after a write");
+    end
+
+    // Unmapped addresses
+    foreach (unmapped[i]) begin
+      apb_access(1'b0, unmapped[i], '0, 4'h0, value, slverr);
+      if (!slverr || value != '0)
+        tb_error($sformatf(
+                 "read of unmapped 0x%03x: pslverr %0d data 0x%08x", unmapped[i], slverr, value));
+      apb_access(1'b1, unmapped[i], '1, 4'hF, value, slverr);
+      if (!slverr) tb_error($sformatf("write to unmapped 0x%03x without pslverr", unmapped[i]));
+    end
+
+    // ABORT while idle
+    reg_write(RegIrqEnable, IrqChainEnd);
+    reg_write(RegCtrl, CtrlAbort);
+    repeat (8) @(posedge clk_i);
+    reg_expect(RegIrqStatus, '0, IrqMemBits, "IRQ_STATUS after ABORT while idle");
+    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after ABORT while idle");
+    if (irq_o) tb_error("irq_o after ABORT while idle");
+
+    if (apb_off_timing != 0)
+      tb_error($sformatf(
+               "%0d of %0d APB transfers did not take exactly one wait state",
+               apb_off_timing,
+               apb_transfers
+               ));
+  endtask
+
+  // START while busy and CHAIN_BASE written while busy leave the chain alone
+  task automatic test_busy_controls();
+    logic [31:0] status;
+
+    build_chain(0);
+    start_chain(CtrlStart | CtrlAbort);
+    wait_for_traffic("busy writes");
+    reg_write(RegChainBase, chain_base ^ 32'h0010_0000);
+    reg_write(RegCtrl, CtrlStart);
+    reg_read(RegStatus, status);
+    if ((status & StatusBusy) == 0 && !irq_o) tb_error("STATUS.BUSY low while the chain runs");
+    wait_chain_end(1'b1);
+    reg_write(RegChainBase, chain_base);
+    check_chain_end(1'b1);
+    check_irq_line(snapshot(RegIrqStatus));
+
+    // ABORT while idle
+    reg_write(RegCtrl, CtrlAbort);
+    repeat (8) @(posedge clk_i);
+    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after ABORT while idle");
+    reg_expect(RegIrqStatus, '0, IrqMemBits, "IRQ_STATUS after ABORT while idle");
+    reg_expect(RegErrCode, '0, '1, "ERR_CODE after ABORT while idle");
+
+    // The same chain again, with counters from zero
+    start_chain(CtrlStart);
+    wait_chain_end(1'b1);
+    check_chain_end(1'b1);
+    check_irq_line(snapshot(RegIrqStatus));
+  endtask
+
+  // START right after DONE, with the interrupt still pending
+  task automatic test_repeat(input int unsigned index);
+    build_chain(index);
+    start_chain(CtrlStart);
+    wait_chain_end(1'b1);
+    check_chain_end(1'b1);
+
+    reg_write(RegCtrl, CtrlStart | CtrlAbort);
+    start_cycle = cycle;
+    reg_expect(RegLayersDone, '0, '1, "LAYERS_DONE right after START");
+    wait_chain_end(1'b0);
+    check_chain_end(1'b0);
+    check_irq_line(snapshot(RegIrqStatus));
+  endtask
+
+  // ABORT in mid-chain, then the same chain again
+  task automatic test_abort();
+    logic [31:0] expected_layers;
+    logic [31:0] layers;
+    int known;
+    int mismatches;
+
+    build_chain(0);
+    start_chain(CtrlStart);
+    wait_for_traffic("abort");
+    reg_write(RegCtrl, abort_both ? (CtrlStart | CtrlAbort) : CtrlAbort);
+    wait_chain_end(1'b1);
+    $display("[%0d] idle %0d cycles after START, FLUSHING %s", cycle, end_cycle - start_cycle,
+             flushing_seen ? "seen" : "not seen");
+
+    if (!u_memory.idle()) tb_error("AXI bursts still in flight after the abort");
+    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after abort");
+    reg_expect(RegIrqStatus, IrqAborted, IrqChainEnd, "IRQ_STATUS after abort");
+    reg_expect(RegErrCode, ErrAborted, '1, "ERR_CODE after abort");
+    reg_expect(RegErrAddr, '0, '1, "ERR_ADDR after abort");
+    reg_read(RegLayersDone, layers);
+    expected_layers = esn_expect_reg(RegLayersDone, known);
+    if (known != 0 && layers >= expected_layers)
+      tb_error($sformatf(
+               "LAYERS_DONE %0d after an abort of a %0d-layer chain", layers, expected_layers));
+    mismatches = esn_scenario_check_partial(layers);
+    if (mismatches != 0)
+      tb_error($sformatf(
+               "%0d bytes differ from the model outside the aborted layer %0d", mismatches, layers
+               ));
+    reg_write(RegIrqStatus, IrqMemBits);
+
+    start_chain(CtrlStart);
+    wait_chain_end(1'b1);
+    check_chain_end(1'b1);
+    check_irq_line(snapshot(RegIrqStatus));
+  endtask
+
+  // Reset in mid-traffic, each followed by an access in the first cycle out of reset
+  task automatic test_reset();
+    logic [31:0] reset_base;
+
+    // APB read in the first cycle
+    build_chain(0);
+    start_chain(CtrlStart);
+    wait_for_traffic("reset");
+    apply_reset(1'b1);
+    wait_reset_exit();
+    reg_expect(RegStatus, '0, '1, "STATUS in the first cycle after reset");
+    if (apb_last_waits != 1)
+      tb_error($sformatf("first APB read after reset took %0d wait states", apb_last_waits));
+    if (!u_memory.idle()) tb_error("AXI memory not idle after reset");
+    reg_expect(RegIrqStatus, '0, '1, "IRQ_STATUS after reset");
+    reg_read(RegChainBase, reset_base);
+
+    start_chain(CtrlStart);
+    wait_chain_end(1'b1);
+    check_chain_end(1'b1);
+    check_irq_line(snapshot(RegIrqStatus));
+
+    // START in the first cycle runs from the reset value of CHAIN_BASE, where the scenario
+    // must place its chain (@base)
+    if (reset_base != chain_base)
+      tb_error($sformatf(
+               "CHAIN_BASE resets to 0x%08x but the chain is at 0x%08x", reset_base, chain_base));
+    start_chain(CtrlStart);
+    wait_for_traffic("reset");
+    apply_reset(1'b1);
+    wait_reset_exit();
+    reg_write(RegCtrl, CtrlStart);
+    start_cycle = cycle;
+    wait_chain_end(1'b0);
+    check_chain_end(1'b0);
+    check_irq_line(snapshot(RegIrqStatus));
+  endtask
+
+  // Splits the '|' separated chains of +spec
+  function automatic void split_chains(string text);
+    int first = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == "|") begin
+        if (i > first) chain_specs.push_back(text.substr(first, i - 1));
+        first = i + 1;
+      end
+    end
+    if (chain_specs.size() == 0) chain_specs.push_back("");
+  endfunction
+
+  initial begin
+    // Reset falls after time zero so that every asynchronous reset sees an edge
+    rst_ni = 1'b1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    apb_pstrb = '0;
+    apb_transfers = 0;
+    apb_off_timing = 0;
+    apb_last_waits = 0;
+    perf_result = "";
+
+    // Plusargs
+    if (!$value$plusargs("test=%s", test_kind)) test_kind = "chain";
+    if (!$value$plusargs("name=%s", test_name)) test_name = test_kind;
+    if (!$value$plusargs("spec=%s", spec_list)) spec_list = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 2_000_000;
+    if (!$value$plusargs("perf=%s", perf_kind)) perf_kind = "";
+    if (!$value$plusargs("after_cycles=%d", after_cycles)) after_cycles = 0;
+    if (!$value$plusargs("after_reads=%d", after_reads)) after_reads = 0;
+    if (!$value$plusargs("after_writes=%d", after_writes)) after_writes = 0;
+    if (!$value$plusargs("abort_both=%d", abort_both)) abort_both = 1'b0;
+    if (!$value$plusargs("thin=%d", thin_rows)) thin_rows = 0;
+    if (after_cycles == 0 && after_reads == 0 && after_writes == 0) after_reads = 24;
+    split_chains(spec_list);
+
+    $display("test %s (%s), seed %0d, read latency %0d, write latency %0d, backpressure %0d%%",
+             test_name, test_kind, seed, u_memory.read_latency, u_memory.write_latency,
+             u_memory.backpressure);
+
+    // Power-on reset
+    #1ps rst_ni = 1'b0;
+    repeat (ResetCycles) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    wait_reset_exit();
+
+    // First chain, disturbed as the test asks
+    case (test_kind)
+      "chain":  run_chain(0, CtrlStart);
+      "regs":   test_registers();
+      "busy":   test_busy_controls();
+      "repeat": test_repeat(0);
+      "abort":  test_abort();
+      "reset":  test_reset();
+      default: begin
+        tb_error($sformatf("unknown test kind %s", test_kind));
+        finish_test();
+      end
+    endcase
+    if (perf_kind != "") report_performance();
+
+    // Remaining chains back to back
+    if (test_kind != "regs") begin
+      for (int index = 1; index < chain_specs.size(); index++) begin
+        if (test_kind == "repeat") test_repeat(32'(index));
+        else run_chain(32'(index), CtrlStart);
+      end
+    end
+
+    finish_test();
+  end
+
+endmodule
