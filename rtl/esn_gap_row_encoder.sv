@@ -423,20 +423,37 @@ module esn_gap_row_encoder
     end
   end
 
-  // Codeword positions and channel counts
+  // Codeword positions and per-channel codewords of the step
   logic layout_valid_q;
   logic layout_row_end_q;
   layout_slot_t [Slots-1:0] layout_slot_q;
   logic [CodewordCountWidth-1:0] layout_total_q;
-  counts_t count_q;
-  counts_t layout_counts_q;
-  counts_t count_next;
+  logic [NumChannels-1:0][CodewordCountWidth-1:0] layout_step_counts_q;
+  logic [Slots-1:0][CodewordCountWidth-1:0] token_codewords;
+  logic [Slots-1:0][CodewordCountWidth-1:0] token_prefix;
 
+  function automatic logic [CodewordCountWidth-1:0] tree_sum(
+      logic [Slots-1:0][CodewordCountWidth-1:0] values);
+    for (int width = Slots / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        values[index] = values[2*index] + values[2*index+1];
+      end
+    end
+    return values[0];
+  endfunction
+
+  // Log-depth prefix sum over the slots
   always_comb begin
-    count_next = count_q;
     for (int slot = 0; slot < Slots; slot++) begin
-      if (token_slot_q[slot].valid) begin
-        count_next[token_slot_q[slot].channel] += CountWidth'(token_slot_q[slot].codewords);
+      token_codewords[slot] = token_slot_q[slot].valid ?
+          CodewordCountWidth'(token_slot_q[slot].codewords) : '0;
+    end
+    token_prefix = token_codewords;
+    for (int distance = 1; distance < Slots; distance = distance * 2) begin
+      logic [Slots-1:0][CodewordCountWidth-1:0] previous;
+      previous = token_prefix;
+      for (int slot = distance; slot < Slots; slot++) begin
+        token_prefix[slot] = previous[slot] + previous[slot-distance];
       end
     end
   end
@@ -444,33 +461,46 @@ module esn_gap_row_encoder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layout_valid_q <= 1'b0;
-      count_q <= '0;
     end else if (core_all_clear_i) begin
       layout_valid_q <= 1'b0;
-      count_q <= '0;
     end else begin
       layout_valid_q <= token_valid_q;
-      if (token_valid_q) begin
-        count_q <= token_row_end_q ? '0 : count_next;
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (token_valid_q) begin
-      logic [CodewordCountWidth-1:0] running;
-      running = '0;
       layout_row_end_q <= token_row_end_q;
-      layout_counts_q  <= count_q;
       for (int slot = 0; slot < Slots; slot++) begin
-        if (token_slot_q[slot].valid) begin
-          running += CodewordCountWidth'(token_slot_q[slot].codewords);
-        end
         layout_slot_q[slot].valid <= token_slot_q[slot].valid;
-        layout_slot_q[slot].position <= running - 1'b1;
+        layout_slot_q[slot].position <= token_prefix[slot] - 1'b1;
         layout_slot_q[slot].residual <= token_slot_q[slot].residual;
       end
-      layout_total_q <= running;
+      layout_total_q <= token_prefix[Slots-1];
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        logic [Slots-1:0][CodewordCountWidth-1:0] matched;
+        for (int slot = 0; slot < Slots; slot++) begin
+          matched[slot] = (token_slot_q[slot].channel == ChannelWidth4'(channel)) ?
+              token_codewords[slot] : '0;
+        end
+        layout_step_counts_q[channel] <= tree_sum(matched);
+      end
+    end
+  end
+
+  // Channel counts of the row
+  counts_t count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (core_all_clear_i) begin
+      count_q <= '0;
+    end else if (layout_valid_q) begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        count_q[channel] <= layout_row_end_q ? '0 :
+            count_q[channel] + CountWidth'(layout_step_counts_q[channel]);
+      end
     end
   end
 
@@ -527,7 +557,7 @@ module esn_gap_row_encoder
       word_bits_q <= packed_bits;
       word_length_q <= $bits(word_length_q)'(layout_total_q * code_width_i);
       word_row_end_q <= layout_row_end_q;
-      word_counts_q <= layout_counts_q;
+      word_counts_q <= count_q;
     end
   end
 
