@@ -20,7 +20,7 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 # Tests that are known to fail; they run and are reported but do not fail the suite
 KNOWN_FAIL :=
 
-.PHONY: all lint elab test unit clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint elab test unit clean
 
 # Reference model and top-level testbench rules
 -include dv/model/model.mk

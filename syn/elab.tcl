@@ -5,7 +5,7 @@ foreach top {esn_mem} {
   design -reset
   read_slang -f rtl/$top.f --top $top
   hierarchy -check -top $top
-  proc
+  yosys proc
   opt_clean
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
   check -assert
