@@ -175,6 +175,7 @@ module esn_fetch
   logic null_commit;
   logic release_one;
   logic release_all;
+  logic release_wait;
   logic wbuf_read;
 
   logic [KernelWidth:0] next_kernel_col;
@@ -188,8 +189,26 @@ module esn_fetch
   assign pair_commit = return_valid_q && return_beat_q == 4'(WeightBlockBeats - 1);
   assign null_commit = pair_state_q == PairNull && pair_room;
   assign release_one = pair_commit && item_q.release_ib && !cfg.weights_resident;
-  assign release_all = pair_state_q == PairFinish && item_q.release_all && group_exists_q &&
-      cfg.weights_resident;
+  assign release_wait = item_q.release_all && group_exists_q && cfg.weights_resident;
+  assign release_all = pair_state_q == PairFinish && release_wait && pass_written;
+
+  // Slots of this SPU in a resident pass: j < n_ib * k^2 of our parity use slots 0 .. count-1.
+  // A pass whose tiles give this group no entries never waits for its blocks, so the final
+  // release waits until they have all landed, or a late block would stay valid into the next pass.
+  logic [11:0] pass_blocks;
+  logic [11:0] pass_slot_count;
+  logic [WbufBlocks-1:0] pass_slots_q;
+  logic pass_written;
+
+  assign pass_blocks = 12'(cfg.in_blocks) * 12'(cfg.kernel_positions);
+  assign pass_slot_count = (pass_blocks + 12'(SpuParity == '0)) >> 1;
+  assign pass_written = (slot_valid & pass_slots_q) == pass_slots_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < WbufBlocks; slot++) begin
+      pass_slots_q[slot] <= 12'(slot) < pass_slot_count;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,7 +295,9 @@ module esn_fetch
           end
         end
         PairFinish: begin
-          pair_state_q <= item_q.last_ib ? PairNull : PairDrain;
+          if (!release_wait || pass_written) begin
+            pair_state_q <= item_q.last_ib ? PairNull : PairDrain;
+          end
         end
         PairNull: begin
           if (null_commit) begin

@@ -68,8 +68,20 @@ module esn_fetch_chk
     end
   end
 
+  // Sampled through a flop, because the counts come straight from the read data input
+  logic count_bad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_bad_q <= 1'b0;
+    end else begin
+      count_bad_q <= header_return && !core_all_clear_i && count_high != '0;
+    end
+  end
+
   count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !header_return || count_high == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !count_bad_q)
+  else $error("a packet count of a present column is above W_in %0d", in_width);
 
   // Streams and tags
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_stream

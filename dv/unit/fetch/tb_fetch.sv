@@ -313,6 +313,7 @@ module tb_fetch_env
   int layer_pad;
   int layer_code_width;
   bit layer_skew;
+  bit layer_idle;
   int out_height;
   int out_width;
   int in_blocks;
@@ -600,7 +601,7 @@ module tb_fetch_env
           if (rows == 1 || (window_last - window_first + 1) * width <= MaxWindowPositions) break;
           rows--;
         end
-        entries   = (group_exists && gen_chance(85)) ? gen_range(1, 256) : 0;
+        entries   = (group_exists && !layer_idle && gen_chance(85)) ? gen_range(1, 256) : 0;
         has_pairs = group_exists && entries != 0;
         last_tile = first_row + rows == out_height;
         for (int t0 = 0; t0 < timesteps; t0 += BatchContexts) begin
@@ -973,34 +974,40 @@ module tb_fetch_env
     int write;
     int tile_rows;
     bit skew;
+    bit idle;
   } layer_t;
 
   // height width cin k s p w density steps passes invalid special error abort, handshake odds
   layer_t layers[] = '{
-      '{32, 32, 32, 3, 1, 1, 4, 100, 2, 1, 3, 3, 0, 0, 70, 80, 60, 80, 0, 0},
-      '{12, 16, 16, 1, 1, 0, 8, 500, 3, 2, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
-      '{20, 24, 48, 7, 2, 3, 5, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
-      '{24, 20, 36, 3, 2, 0, 6, 300, 1, 1, 5, 10, 3, 0, 70, 80, 60, 80, 0, 0},
-      '{12, 60, 16, 5, 1, 1, 7, 50, 2, 1, 5, 20, 10, 0, 70, 80, 60, 80, 0, 0},
-      '{16, 128, 20, 5, 2, 2, 3, 10, 2, 1, 5, 20, 3, 0, 70, 80, 60, 80, 0, 0},
-      '{8, 10, 160, 5, 1, 2, 4, 150, 3, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
-      '{6, 128, 16, 3, 1, 1, 8, 900, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
-      '{10, 9, 256, 3, 1, 1, 4, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0},
-      '{3, 5, 7, 3, 2, 1, 3, 300, 4, 2, 10, 10, 5, 0, 70, 80, 60, 80, 0, 0},
-      '{16, 16, 64, 3, 1, 1, 4, 200, 3, 1, 5, 5, 2, 7, 70, 80, 60, 80, 0, 0},
-      '{9, 32, 40, 7, 1, 3, 6, 150, 2, 1, 5, 10, 5, 0, 70, 80, 60, 80, 0, 0},
-      '{14, 40, 32, 5, 2, 1, 5, 120, 2, 1, 5, 10, 5, 0, 30, 30, 20, 40, 0, 0},
-      '{32, 32, 64, 3, 1, 1, 4, 100, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 16, 0},
-      '{32, 128, 16, 3, 1, 1, 3, 10, 2, 1, 0, 10, 0, 0, 95, 100, 100, 100, 16, 0},
-      '{16, 32, 16, 3, 1, 1, 8, 0, 2, 1, 0, 0, 0, 0, 90, 90, 90, 90, 12, 1},
-      '{20, 64, 32, 5, 2, 2, 5, 0, 2, 1, 0, 0, 0, 0, 50, 60, 70, 90, 8, 1}
+      '{32, 32, 32, 3, 1, 1, 4, 100, 2, 1, 3, 3, 0, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{12, 16, 16, 1, 1, 0, 8, 500, 3, 2, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{20, 24, 48, 7, 2, 3, 5, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{24, 20, 36, 3, 2, 0, 6, 300, 1, 1, 5, 10, 3, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{12, 60, 16, 5, 1, 1, 7, 50, 2, 1, 5, 20, 10, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{16, 128, 20, 5, 2, 2, 3, 10, 2, 1, 5, 20, 3, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{8, 10, 160, 5, 1, 2, 4, 150, 3, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{6, 128, 16, 3, 1, 1, 8, 900, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{10, 9, 256, 3, 1, 1, 4, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{3, 5, 7, 3, 2, 1, 3, 300, 4, 2, 10, 10, 5, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{16, 16, 64, 3, 1, 1, 4, 200, 3, 1, 5, 5, 2, 7, 70, 80, 60, 80, 0, 0, 0},
+      '{9, 32, 40, 7, 1, 3, 6, 150, 2, 1, 5, 10, 5, 0, 70, 80, 60, 80, 0, 0, 0},
+      '{14, 40, 32, 5, 2, 1, 5, 120, 2, 1, 5, 10, 5, 0, 30, 30, 20, 40, 0, 0, 0},
+      '{32, 32, 64, 3, 1, 1, 4, 100, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 16, 0, 0},
+      '{32, 128, 16, 3, 1, 1, 3, 10, 2, 1, 0, 10, 0, 0, 95, 100, 100, 100, 16, 0, 0},
+      '{16, 32, 16, 3, 1, 1, 8, 0, 2, 1, 0, 0, 0, 0, 90, 90, 90, 90, 12, 1, 0},
+      '{20, 64, 32, 5, 2, 2, 5, 0, 2, 1, 0, 0, 0, 0, 50, 60, 70, 90, 8, 1, 0},
+      '{8, 8, 64, 3, 1, 1, 4, 100, 2, 2, 0, 0, 0, 0, 90, 90, 90, 5, 0, 0, 1},
+      '{8, 8, 64, 3, 1, 1, 4, 100, 2, 2, 0, 0, 0, 0, 90, 90, 90, 5, 0, 0, 0}
   };
   int only_layer;
+  int first_layer;
+  int extra_seed;
 
   // Test sequence
   initial begin
-    gen_state = 32'h9e3779b9 ^ (Seed * 32'h85ebca6b);
-    bus_state = 32'h7f4a7c15 ^ (Seed * 32'hc2b2ae35);
+    if (!$value$plusargs("tbseed=%d", extra_seed)) extra_seed = 0;
+    gen_state = 32'h9e3779b9 ^ ((Seed + extra_seed * 101) * 32'h85ebca6b);
+    bus_state = 32'h7f4a7c15 ^ ((Seed + extra_seed * 101) * 32'hc2b2ae35);
     failures = 0;
     done = 1'b0;
     cycle = 0;
@@ -1022,13 +1029,16 @@ module tb_fetch_env
     repeat (4) @(posedge clk);
 
     if (!$value$plusargs("layer=%d", only_layer)) only_layer = -1;
+    if (!$value$plusargs("first=%d", first_layer)) first_layer = 0;
     foreach (layers[n]) begin
       if (only_layer >= 0 && n != only_layer) continue;
+      if (n < first_layer) continue;
       ready_percent = layers[n].ready;
       launch_percent = layers[n].launch;
       accum_percent = layers[n].accum;
       write_percent = layers[n].write;
       layer_skew = layers[n].skew;
+      layer_idle = layers[n].idle;
       run_layer(layers[n].height, layers[n].width, layers[n].channels, layers[n].kernel,
                 layers[n].stride, layers[n].pad, layers[n].code_width, layers[n].permil,
                 layers[n].timesteps, layers[n].passes, layers[n].invalid, layers[n].special,
