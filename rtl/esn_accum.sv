@@ -452,10 +452,6 @@ module esn_accum
   lane_mask_t    [ PsumSubBanks-1:0]               s5_lanes_q;
   psum_row_t     [ PsumSubBanks-1:0]               s5_psum_q;
 
-  ctx_slot_t                                       s6_ctx_q;
-  logic          [ PsumSubBanks-1:0]               s6_way_valid_q;
-  row_t          [ PsumSubBanks-1:0]               s6_way_row_q;
-  lane_mask_t    [ PsumSubBanks-1:0]               s6_lanes_q;
   psum_row_t     [ PsumSubBanks-1:0]               s6_psum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,8 +563,35 @@ module esn_accum
     end
   end
 
-  // Stage 3: forwarding and saturating accumulate
-  psum_row_t [PsumSubBanks-1:0] s3_result;
+  // The RAM read of stage 1 misses writes that land in the next three cycles, so we pick the
+  // youngest of those per lane here and register the choice: 1 takes stage 4, 2 stage 5, 3
+  // stage 6 and 0 the RAM. Comparing against stages 3 to 5 now is the same as comparing
+  // against stages 4 to 6 next cycle, because the pipeline never stalls.
+  logic [PsumSubBanks-1:0][NumLanes-1:0][1:0] s2_forward;
+
+  always_comb begin
+    for (int way = 0; way < PsumSubBanks; way++) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        s2_forward[way][lane] = 2'd0;
+        if (s5_way_valid_q[way] && s5_ctx_q == s2_bundle_q.ctx_slot
+            && s5_way_row_q[way] == s2_way_row_q[way] && s5_lanes_q[way][lane]) begin
+          s2_forward[way][lane] = 2'd3;
+        end
+        if (s4_way_valid_q[way] && s4_bundle_q.ctx_slot == s2_bundle_q.ctx_slot
+            && s4_way_row_q[way] == s2_way_row_q[way] && s4_lanes_q[way][lane]) begin
+          s2_forward[way][lane] = 2'd2;
+        end
+        if (s3_way_valid_q[way] && s3_bundle_q.ctx_slot == s2_bundle_q.ctx_slot
+            && s3_way_row_q[way] == s2_way_row_q[way] && s3_lanes_q[way][lane]) begin
+          s2_forward[way][lane] = 2'd1;
+        end
+      end
+    end
+  end
+
+  // Stage 3: saturating accumulate
+  logic      [PsumSubBanks-1:0][NumLanes-1:0][1:0] s3_forward_q;
+  psum_row_t [PsumSubBanks-1:0]                    s3_result;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -588,26 +611,19 @@ module esn_accum
     s3_lanes_q   <= s2_lanes_q;
     s3_psum_q    <= psum_read_data;
     s3_sum_q     <= s2_sum;
+    s3_forward_q <= s2_forward;
   end
 
-  // The youngest write of the same row wins: stage 4, then 5, then 6, then the RAM
   always_comb begin
     psum_t old_psum;
     for (int way = 0; way < PsumSubBanks; way++) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        old_psum = s3_psum_q[way][lane];
-        if (s6_way_valid_q[way] && s6_ctx_q == s3_bundle_q.ctx_slot
-            && s6_way_row_q[way] == s3_way_row_q[way] && s6_lanes_q[way][lane]) begin
-          old_psum = s6_psum_q[way][lane];
-        end
-        if (s5_way_valid_q[way] && s5_ctx_q == s3_bundle_q.ctx_slot
-            && s5_way_row_q[way] == s3_way_row_q[way] && s5_lanes_q[way][lane]) begin
-          old_psum = s5_psum_q[way][lane];
-        end
-        if (s4_way_valid_q[way] && s4_bundle_q.ctx_slot == s3_bundle_q.ctx_slot
-            && s4_way_row_q[way] == s3_way_row_q[way] && s4_lanes_q[way][lane]) begin
-          old_psum = s4_psum_q[way][lane];
-        end
+        case (s3_forward_q[way][lane])
+          2'd1:    old_psum = s4_psum_q[way][lane];
+          2'd2:    old_psum = s5_psum_q[way][lane];
+          2'd3:    old_psum = s6_psum_q[way][lane];
+          default: old_psum = s3_psum_q[way][lane];
+        endcase
         s3_result[way][lane] = add_weight_sum(old_psum, s3_sum_q[way][lane]);
       end
     end
@@ -643,13 +659,10 @@ module esn_accum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_way_valid_q <= '0;
-      s6_way_valid_q <= '0;
     end else if (clear) begin
       s5_way_valid_q <= '0;
-      s6_way_valid_q <= '0;
     end else begin
       s5_way_valid_q <= s4_way_valid_q;
-      s6_way_valid_q <= s5_way_valid_q;
     end
   end
 
@@ -658,9 +671,6 @@ module esn_accum
     s5_way_row_q <= s4_way_row_q;
     s5_lanes_q   <= s4_lanes_q;
     s5_psum_q    <= s4_psum_q;
-    s6_ctx_q     <= s5_ctx_q;
-    s6_way_row_q <= s5_way_row_q;
-    s6_lanes_q   <= s5_lanes_q;
     s6_psum_q    <= s5_psum_q;
   end
 

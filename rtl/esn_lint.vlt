@@ -39,3 +39,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cur_q'*"
 // The front end reads only the input shape, kernel and code width fields of the layer configuration
 lint_off -rule UNUSEDSIGNAL -file "*/esn_fetch.sv" -match "*'cfg'*"
+// The mask loader reads only the mask addresses and C_out of the layer, and needs no row count
+lint_off -rule UNUSEDSIGNAL -file "*/esn_mbuf.sv" -match "*seq_all_cfg_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_mbuf.sv" -match "*seq_mbuf_load_i*"

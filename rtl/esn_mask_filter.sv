@@ -204,22 +204,22 @@ module esn_mask_filter
     s1_read = 1'b0;
     s1_read_row = '0;
 
-    for (int lane = 0; lane < IssueWidth; lane++) begin
-      if (s1_event_valid_q[lane]) begin
-        if (!(prior_valid && prior_row == s1_event_q[lane].row)) begin
-          s1_new_row[lane] = 1'b1;
+    for (int position = 0; position < IssueWidth; position++) begin
+      if (s1_event_valid_q[position]) begin
+        if (!(prior_valid && prior_row == s1_event_q[position].row)) begin
+          s1_new_row[position] = 1'b1;
           new_rows++;
         end
         prior_valid = 1'b1;
-        prior_row   = s1_event_q[lane].row;
+        prior_row   = s1_event_q[position].row;
 
         // Only one bitmap read per cycle, so stop at the second new row
         if (new_rows <= 1) begin
-          s1_issue[lane] = 1'b1;
-          s1_use_read[lane] = new_rows == 1;
-          if (s1_new_row[lane]) begin
+          s1_issue[position] = 1'b1;
+          s1_use_read[position] = new_rows == 1;
+          if (s1_new_row[position]) begin
             s1_read = 1'b1;
-            s1_read_row = s1_event_q[lane].row;
+            s1_read_row = s1_event_q[position].row;
           end
         end
       end
@@ -316,11 +316,11 @@ module esn_mask_filter
       s2_read_q        <= s1_read;
       s2_pair_end_q    <= s1_pair_end_q && s1_all_issued;
       s2_tag_q         <= s1_tag_q;
-      for (int lane = 0; lane < IssueWidth; lane++) begin
-        s2_col_q[lane]     <= s1_event_q[lane].col;
-        s2_cols_q[lane]    <= s1_event_q[lane].cols;
-        s2_present_q[lane] <= row_present_q[s1_tag_q.tile_slot][s1_event_q[lane].row];
-        s2_base_q[lane]    <= row_base_q[s1_tag_q.tile_slot][s1_event_q[lane].row];
+      for (int position = 0; position < IssueWidth; position++) begin
+        s2_col_q[position]     <= s1_event_q[position].col;
+        s2_cols_q[position]    <= s1_event_q[position].cols;
+        s2_present_q[position] <= row_present_q[s1_tag_q.tile_slot][s1_event_q[position].row];
+        s2_base_q[position]    <= row_base_q[s1_tag_q.tile_slot][s1_event_q[position].row];
       end
     end
   end
@@ -329,15 +329,15 @@ module esn_mask_filter
     bitmap_t row_bits;
     bitmap_t below;
 
-    for (int lane = 0; lane < IssueWidth; lane++) begin
-      row_bits = s2_use_read_q[lane] ? bitmap_read_data : row_cache_q;
-      if (!s2_present_q[lane]) begin
+    for (int position = 0; position < IssueWidth; position++) begin
+      row_bits = s2_use_read_q[position] ? bitmap_read_data : row_cache_q;
+      if (!s2_present_q[position]) begin
         row_bits = '0;
       end
-      below = row_bits & ((bitmap_t'(1) << s2_col_q[lane]) - bitmap_t'(1));
-      s2_hit[lane] = s2_event_valid_q[lane] && row_bits[s2_col_q[lane]];
+      below = row_bits & ((bitmap_t'(1) << s2_col_q[position]) - bitmap_t'(1));
+      s2_hit[position] = s2_event_valid_q[position] && row_bits[s2_col_q[position]];
       for (int chunk = 0; chunk < NumChunks; chunk++) begin
-        s2_counts[lane][chunk] = count_ones(below[chunk*ChunkWidth+:ChunkWidth]);
+        s2_counts[position][chunk] = count_ones(below[chunk*ChunkWidth+:ChunkWidth]);
       end
     end
   end
@@ -387,10 +387,10 @@ module esn_mask_filter
   end
 
   always_comb begin
-    for (int lane = 0; lane < IssueWidth; lane++) begin
-      s3_ordinal[lane] = s3_base_q[lane];
+    for (int position = 0; position < IssueWidth; position++) begin
+      s3_ordinal[position] = s3_base_q[position];
       for (int chunk = 0; chunk < NumChunks; chunk++) begin
-        s3_ordinal[lane] = s3_ordinal[lane] + OrdinalWidth'(s3_counts_q[lane][chunk]);
+        s3_ordinal[position] = s3_ordinal[position] + OrdinalWidth'(s3_counts_q[position][chunk]);
       end
     end
   end
@@ -419,9 +419,9 @@ module esn_mask_filter
       out_event_valid_q <= s3_event_valid_q;
       out_pair_end_q    <= s3_pair_end_q;
       out_tag_q         <= s3_tag_q;
-      for (int lane = 0; lane < IssueWidth; lane++) begin
-        out_event_q[lane].ordinal <= s3_ordinal[lane];
-        out_event_q[lane].cols    <= s3_cols_q[lane];
+      for (int position = 0; position < IssueWidth; position++) begin
+        out_event_q[position].ordinal <= s3_ordinal[position];
+        out_event_q[position].cols    <= s3_cols_q[position];
       end
     end
   end

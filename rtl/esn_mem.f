@@ -15,6 +15,7 @@ rtl/esn_fetch.sv
 rtl/esn_launch.sv
 rtl/esn_im2col.sv
 rtl/esn_mask_filter.sv
+rtl/esn_psum_bank.sv
 rtl/esn_accum.sv
 rtl/esn_spu.sv
 rtl/esn_commit.sv

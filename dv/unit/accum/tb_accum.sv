@@ -3,7 +3,7 @@ module tb_accum;
   import esn_pkg::*;
 
   localparam int unsigned RandomJobs = 90;
-  localparam int unsigned SaturationEvents = 8400;
+  localparam int unsigned SaturationEvents = 8700;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned StallCycles = 20_000;
   localparam int PsumMax = (1 << (PsumWidth - 1)) - 1;
@@ -241,7 +241,7 @@ module tb_accum;
     return job;
   endfunction
 
-  // Many wide hits with one sign, enough to pass the 24-bit bound on ordinals 1 to 3
+  // Back-to-back wide hits of one sign on ordinals 1 and 3, enough to pass the 24-bit bound
   function automatic job_c make_saturation_job(int unsigned ctx_slot, int unsigned tile_slot);
     job_c job = new();
     for (int sign = 0; sign < 2; sign++) begin
@@ -257,7 +257,7 @@ module tb_accum;
       for (int index = 0; index < SaturationEvents; index++) begin
         psum_event_t [IssueWidth-1:0] bundle;
         bundle = '0;
-        bundle[0].ordinal = sign == 0 ? ordinal_t'(1 + index % 2) : ordinal_t'(3);
+        bundle[0].ordinal = sign == 0 ? ordinal_t'(1) : ordinal_t'(3);
         bundle[0].cols = '1;
         pair.bundle_valid.push_back(3'b001);
         pair.bundle_event.push_back(bundle);
