@@ -189,9 +189,6 @@ module esn_fetch
   assign pair_commit = return_valid_q && return_beat_q == 4'(WeightBlockBeats - 1);
   assign null_commit = pair_state_q == PairNull && pair_room;
   assign release_one = pair_commit && item_q.release_ib && !cfg.weights_resident;
-  assign release_wait = item_q.release_all && group_exists_q && cfg.weights_resident;
-  assign release_all = pair_state_q == PairFinish && release_wait && pass_written;
-
   // Slots of this SPU in a resident pass: j < n_ib * k^2 of our parity use slots 0 .. count-1.
   // A pass whose tiles give this group no entries never waits for its blocks, so the final
   // release waits until they have all landed, or a late block would stay valid into the next pass.
@@ -209,6 +206,9 @@ module esn_fetch
       pass_slots_q[slot] <= 12'(slot) < pass_slot_count;
     end
   end
+
+  assign release_wait = item_q.release_all && group_exists_q && cfg.weights_resident;
+  assign release_all  = pair_state_q == PairFinish && release_wait && pass_written;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,5 +1,4 @@
 // Unit testbench of esn_fetch
-`timescale 1ns / 1ps
 
 module tb_fetch_env
   import esn_pkg::*;
@@ -324,9 +323,7 @@ module tb_fetch_env
   function automatic block_t make_block();
     block_t block;
     for (int b = 0; b < WeightBlockBeats; b++) begin
-      block[b] = {
-        next_rand(gen_state), next_rand(gen_state), next_rand(gen_state), next_rand(gen_state)
-      };
+      for (int word = 0; word < 4; word++) block[b][32*word+:32] = next_rand(gen_state);
     end
     block[0] = '0;
     for (int q = 0; q < 4; q++) begin
