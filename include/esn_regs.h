@@ -59,24 +59,24 @@
 #define ESN_ALIGN      16u
 
 /* Descriptor word indices */
-#define ESN_DESC_W_SHAPE_IN        0u
-#define ESN_DESC_W_SHAPE_OUT       1u
-#define ESN_DESC_W_NEURON          2u
-#define ESN_DESC_W_FLAGS           3u
-#define ESN_DESC_W_IN_BASE         4u
-#define ESN_DESC_W_IN_T_STRIDE     5u
-#define ESN_DESC_W_IN_IB_STRIDE    6u
-#define ESN_DESC_W_OUT_BASE        7u
-#define ESN_DESC_W_OUT_T_STRIDE    8u
-#define ESN_DESC_W_OUT_OB_STRIDE   9u
-#define ESN_DESC_W_WEIGHT_BASE     10u
-#define ESN_DESC_W_MASK_BASE       11u
-#define ESN_DESC_W_MASK_OB_STRIDE  12u
-#define ESN_DESC_W_ROWPTR_BASE     13u
-#define ESN_DESC_W_MEMBRANE_BASE   14u
-#define ESN_DESC_W_MEMBRANE_STRIDE 15u
-#define ESN_DESC_W_COUNT_BASE      16u
-#define ESN_DESC_W_NEXT            17u
+#define ESN_DESC_WORD_SHAPE_IN          0u
+#define ESN_DESC_WORD_SHAPE_OUT         1u
+#define ESN_DESC_WORD_NEURON            2u
+#define ESN_DESC_WORD_FLAGS             3u
+#define ESN_DESC_WORD_IN_BASE           4u
+#define ESN_DESC_WORD_IN_T_STRIDE       5u
+#define ESN_DESC_WORD_IN_IB_STRIDE      6u
+#define ESN_DESC_WORD_OUT_BASE          7u
+#define ESN_DESC_WORD_OUT_T_STRIDE      8u
+#define ESN_DESC_WORD_OUT_OB_STRIDE     9u
+#define ESN_DESC_WORD_WEIGHT_BASE       10u
+#define ESN_DESC_WORD_MASK_BASE         11u
+#define ESN_DESC_WORD_MASK_OB_STRIDE    12u
+#define ESN_DESC_WORD_ROWPTR_BASE       13u
+#define ESN_DESC_WORD_MEMBRANE_BASE     14u
+#define ESN_DESC_WORD_MEMBRANE_OB_STRIDE 15u
+#define ESN_DESC_WORD_COUNT_BASE        16u
+#define ESN_DESC_WORD_NEXT              17u
 
 /* Packed fields: shift and mask after the shift */
 #define ESN_DESC_IN_HEIGHT_SHIFT   0u
