@@ -3,14 +3,21 @@ rtl/esn_ram_1p.sv
 rtl/esn_ram_1r1w.sv
 rtl/esn_sync_reset.sv
 rtl/esn_regs.sv
+rtl/esn_dma_read.sv
+rtl/esn_dma_write.sv
 rtl/esn_dma.sv
+rtl/esn_sbuf_check.sv
+rtl/esn_sbuf_loader.sv
+rtl/esn_sbuf_ring.sv
 rtl/esn_sbuf.sv
 rtl/esn_mbuf.sv
 rtl/esn_wfetch.sv
+rtl/esn_tiler.sv
 rtl/esn_seq.sv
 rtl/esn_sched.sv
 rtl/esn_widx_decoder.sv
 rtl/esn_gap_decoder.sv
+rtl/esn_wbuf.sv
 rtl/esn_fetch.sv
 rtl/esn_launch.sv
 rtl/esn_im2col.sv
