@@ -47,7 +47,7 @@ module esn_fetch
   localparam int unsigned RowTokens = 6;
   localparam int unsigned BeatSlots = 4;
   localparam int unsigned QueueDepth = 34;
-  localparam int unsigned OutDepth = 16;
+  localparam int unsigned OutDepth = 24;
   localparam int unsigned EscapeWait = 8;
   localparam int unsigned SlotCountWidth = $clog2(BeatSlots + 1);
   localparam int unsigned TokenWidth = $clog2(RowTokens + 1);
