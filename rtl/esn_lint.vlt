@@ -1,13 +1,34 @@
 `verilator_config
 // esn_pkg holds limits that not every build uses
 lint_off -rule UNUSEDPARAM -file "*/esn_pkg.sv"
+// The accumulator needs only the tile slot, ordinal and lanes of a mask entry
+lint_off -rule UNUSEDSIGNAL -file "*/esn_accum.sv" -match "*mbuf_accum_entry_i*"
+// The tile slot is carried to the write stage for the bound checker only
+lint_off -rule UNUSEDSIGNAL -file "*/esn_accum.sv" -match "*s4_bundle_q*"
+// The mask filter port list carries the layer configuration for uniformity, the index needs none of it
+lint_off -rule UNUSEDSIGNAL -file "*/esn_mask_filter.sv" -match "*seq_all_cfg_i*"
+// The mask filter keeps no lane masks
+lint_off -rule UNUSEDSIGNAL -file "*/esn_mask_filter.sv" -match "*mbuf_filter_entry_i*"
 // AXI IDs are always 0 and read data return in order, so RID and BID carry nothing
 lint_off -rule UNUSEDSIGNAL -file "*/esn_dma.sv" -match "*m_axi_rid_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_dma.sv" -match "*m_axi_bid_i*"
 // The DMA counts the beats of each burst itself, and the bound checker compares RLAST with that count
 lint_off -rule UNUSEDSIGNAL -file "*/esn_dma.sv" -match "*m_axi_rlast_i*"
-// The checker samples the reset level on the clock to check the AXI outputs during reset
+// APB address bits [1:0] are ignored by the register map
+lint_off -rule UNUSEDSIGNAL -file "*/esn_regs.sv" -match "*'apb_paddr_i'*"
+// Reserved descriptor bits and words 18 to 31 are read but ignored
+lint_off -rule UNUSEDSIGNAL -file "*/esn_seq.sv" -match "*'word*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_seq.sv" -match "*'desc_q'*"
+// The tiler reads only the layer fields that shape the work order
+lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cur_q'*"
+// These checkers reset their shadow counters asynchronously and also sample the reset level in
+// properties (disable iff, AXI levels during reset)
 lint_off -rule SYNCASYNCNET -file "*/checkers/esn_dma_chk.sv"
+lint_off -rule SYNCASYNCNET -file "*/checkers/esn_sbuf_chk.sv"
+// The S-Buffer reads only the input shape fields of the layer configuration
+lint_off -rule UNUSEDSIGNAL -file "*/esn_sbuf_check.sv" -match "*seq_all_cfg_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_sbuf_loader.sv" -match "*seq_all_cfg_i*"
 // The neuron unit and the encoder read only a few fields of the layer and context structs
 lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'seq_all_cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'commit_neuron_ctx_i'*"
@@ -18,27 +39,15 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'fire_tag'*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'product'*"
 // Run ends are searched in every membrane FIFO entry, so the head's own flag is not read
 lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'membrane_head'*"
-// The accumulator needs only the tile slot, ordinal and lanes of a mask entry
-lint_off -rule UNUSEDSIGNAL -file "*/esn_accum.sv" -match "*mbuf_accum_entry_i*"
-// The tile slot is carried to the write stage for the bound checker only
-lint_off -rule UNUSEDSIGNAL -file "*/esn_accum.sv" -match "*s4_bundle_q*"
-// The mask filter port list carries the layer configuration for uniformity, the index needs none of it
-lint_off -rule UNUSEDSIGNAL -file "*/esn_mask_filter.sv" -match "*seq_all_cfg_i*"
-// The mask filter keeps no lane masks
-lint_off -rule UNUSEDSIGNAL -file "*/esn_mask_filter.sv" -match "*mbuf_filter_entry_i*"
 // The accumulator and mask filter checkers disable their properties on the reset level
 lint_off -rule SYNCASYNCNET -file "*/checkers/esn_accum_chk.sv"
 lint_off -rule SYNCASYNCNET -file "*/checkers/esn_mask_filter_chk.sv"
-// APB address bits [1:0] are ignored by the register map
-lint_off -rule UNUSEDSIGNAL -file "*/esn_regs.sv" -match "*'apb_paddr_i'*"
-// Reserved descriptor bits and words 18 to 31 are read but ignored
-lint_off -rule UNUSEDSIGNAL -file "*/esn_seq.sv" -match "*'word*"
-lint_off -rule UNUSEDSIGNAL -file "*/esn_seq.sv" -match "*'desc_q'*"
-// The tiler reads only the layer fields that shape the work order
-lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cur_q'*"
 // The front end reads only the input shape, kernel and code width fields of the layer configuration
 lint_off -rule UNUSEDSIGNAL -file "*/esn_fetch.sv" -match "*'cfg'*"
 // The mask loader reads only the mask addresses and C_out of the layer, and needs no row count
 lint_off -rule UNUSEDSIGNAL -file "*/esn_mbuf.sv" -match "*seq_all_cfg_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_mbuf.sv" -match "*seq_mbuf_load_i*"
+// The synchronizer's first flop is the data input of the second, both under the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*/esn_sync_reset.sv"
+// The context valid bits are part of the scheduler's table; the units read only the table
+lint_off -rule UNUSEDSIGNAL -file "*/esn_core.sv" -match "*sched_all_ctx_valid*"
