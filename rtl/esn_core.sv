@@ -345,7 +345,7 @@ module esn_core
   for (genvar group = 0; group < NumGroups; group++) begin : gen_group
     localparam int unsigned FirstSpu = group * SpusPerGroup;
     localparam int unsigned LastSpu = FirstSpu + SpusPerGroup - 1;
-    localparam int unsigned WeightClient = RdWeight0 + group;
+    localparam int unsigned WeightClient = int'(RdWeight0) + group;
     localparam int unsigned FirstWriter = group * WritesPerGroup;
     localparam int unsigned LastWriter = FirstWriter + WritesPerGroup - 1;
 
