@@ -441,14 +441,38 @@ module tb_accum;
     entry_valid = 1'b0;
   endtask
 
+  // Rewriting a slot in use with the same lanes is harmless, and it makes mask writes meet
+  // lane-mask reads of the same row
+  task automatic refresh_masks(int unsigned slot);
+    for (int ordinal = 0; ordinal < MaxTileEntries; ordinal++) begin
+      entry_valid = 1'b1;
+      entry.tile_slot = slot != 0;
+      entry.ordinal = ordinal_t'(ordinal);
+      entry.lanes = lanes_model[slot][ordinal];
+      @(negedge clk);
+    end
+    entry_valid = 1'b0;
+  endtask
+
   initial begin : mask_loader
+    int unsigned                    refreshes = 0;
+    logic        [NumTileSlots-1:0] loaded = '0;
     @(negedge clk);
     forever begin
       int unsigned slot;
-      while (load_requests.size() == 0) @(negedge clk);
-      slot = load_requests.pop_front();
-      load_masks(slot);
-      tile_loading[slot] = 1'b0;
+      if (load_requests.size() != 0) begin
+        slot = load_requests.pop_front();
+        load_masks(slot);
+        tile_loading[slot] = 1'b0;
+        loaded[slot] = 1'b1;
+        refreshes = 0;
+      end else if (loaded == '1 && refreshes < 2 && pick(500) == 0) begin
+        slot = pick(NumTileSlots);
+        refresh_masks(slot);
+        refreshes++;
+      end else begin
+        @(negedge clk);
+      end
     end
   end
 
