@@ -256,12 +256,13 @@ module esn_gap_decoder
   logic row_done;
   logic row_load;
 
+  // The code width is fixed for a layer, so its multiples come from flops
   assign width = code_width_i;
-  assign ones  = 8'hff >> (4'd8 - width);
 
-  always_comb begin
+  always_ff @(posedge clk_i) begin
+    ones <= 8'hff >> (4'd8 - width);
     for (int i = 0; i <= Codewords; i++) begin
-      span[i] = 6'(i) * 6'(width);
+      span[i] <= 6'(i) * 6'(width);
     end
   end
 
