@@ -201,7 +201,7 @@ module tb_regs;
     apply_hook(hook_cycle == 2);
     if (pready !== 1'b1) fail($sformatf("pready missing in second access cycle at %03h", addr));
     rdata = prdata;
-    err = pslverr;
+    err   = pslverr;
     @(posedge clk);
     psel <= 1'b0;
     penable <= 1'b0;
@@ -245,7 +245,8 @@ module tb_regs;
   task automatic check_irq_line(input logic [31:0] status, input logic [31:0] enable);
     idle_cycles(2);
     checks++;
-    if (irq !== |(status & enable)) fail($sformatf("irq %b with status %h enable %h", irq, status, enable));
+    if (irq !== |(status & enable))
+      fail($sformatf("irq %b with status %h enable %h", irq, status, enable));
   endtask
 
   // Busy phase as the sequencer would show it after an accepted START
@@ -346,8 +347,20 @@ module tb_regs;
     if (irq !== 1'b0) fail("irq after reset");
 
     // Unmapped addresses read zero and answer with pslverr
-    unmapped = '{12'h028, 12'h02C, 12'h048, 12'h04C, 12'h050, 12'h05C, 12'h080, 12'h0FC, 12'h100,
-                 12'h13C, 12'h800, 12'hFFC};
+    unmapped = '{
+        12'h028,
+        12'h02C,
+        12'h048,
+        12'h04C,
+        12'h050,
+        12'h05C,
+        12'h080,
+        12'h0FC,
+        12'h100,
+        12'h13C,
+        12'h800,
+        12'hFFC
+    };
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], 32'h0, 4'h0, value, err);
       checks += 2;
@@ -540,7 +553,8 @@ module tb_regs;
       error <= 1'b0;
       check_reg($sformatf("ERR_CODE %0d", code), AddrErrCode, 32'(code));
       check_reg($sformatf("ERR_ADDR %0d", code), AddrErrAddr, value);
-      check_reg($sformatf("IRQ_STATUS code %0d", code), AddrIrqStatus, code == 7 ? IrqAborted : IrqError);
+      check_reg($sformatf("IRQ_STATUS code %0d", code), AddrIrqStatus,
+                code == 7 ? IrqAborted : IrqError);
       write_reg(AddrIrqStatus, IrqAll);
     end
 

@@ -188,10 +188,13 @@ module tb_sched;
         end
       end
       exp_ready = !exp_valid[ref_alloc_slot] && (sweep_busy == '0);
-      if (ctx_valid !== exp_valid) fail($sformatf("ctx valid %b, expected %b", ctx_valid, exp_valid));
-      if (tile_busy !== exp_tile_busy) fail($sformatf("tile busy %b, expected %b", tile_busy, exp_tile_busy));
+      if (ctx_valid !== exp_valid)
+        fail($sformatf("ctx valid %b, expected %b", ctx_valid, exp_valid));
+      if (tile_busy !== exp_tile_busy)
+        fail($sformatf("tile busy %b, expected %b", tile_busy, exp_tile_busy));
       if (sched_idle !== (exp_valid == '0)) fail("idle mismatch");
-      if (alloc_ready !== exp_ready) fail($sformatf("alloc ready %b, expected %b", alloc_ready, exp_ready));
+      if (alloc_ready !== exp_ready)
+        fail($sformatf("alloc ready %b, expected %b", alloc_ready, exp_ready));
       if (alloc_slot !== ctx_slot_t'(ref_alloc_slot)) fail("alloc slot mismatch");
       for (int s = 0; s < NumContexts; s++) begin
         if (ref_slot_ctx[s] >= 0 && ctx_table[s].tile_slot !== ctx_tile[ref_slot_ctx[s]]) begin
@@ -201,7 +204,7 @@ module tb_sched;
 
       // Commit offers: never early, never later than the skip slack
       for (int g = 0; g < NumGroups; g++) begin
-        int c;
+        int   c;
         logic may_offer;
         c = oldest_pending(g);
         may_offer = (c >= 0) && ctx_exists[c][g] && ctx_spu_done[c][2*g] && ctx_spu_done[c][2*g+1];
@@ -209,7 +212,8 @@ module tb_sched;
           if (!may_offer) begin
             fail($sformatf("group %0d offered slot %0d too early", g, commit_slot[g]));
           end else if (commit_slot[g] !== ctx_slot_t'(ctx_slot_of[c])) begin
-            fail($sformatf("group %0d offered slot %0d, expected %0d", g, commit_slot[g], ctx_slot_of[c]));
+            fail($sformatf(
+                 "group %0d offered slot %0d, expected %0d", g, commit_slot[g], ctx_slot_of[c]));
           end
           if (commit_busy[g] && commit_slot[g] !== commit_held_slot[g]) fail("offer slot changed");
         end else if (commit_busy[g]) begin
@@ -291,7 +295,8 @@ module tb_sched;
           if (!commit_busy[g]) begin
             commit_busy[g] = 1'b1;
             commit_held_slot[g] = commit_slot[g];
-            commit_countdown[g] = $urandom_range(0, 3) == 0 ? $urandom_range(20, 120) : $urandom_range(0, 6);
+            commit_countdown[g] = $urandom_range(0, 3) == 0 ? $urandom_range(20, 120) :
+                $urandom_range(0, 6);
           end
           if (commit_countdown[g] == 0) begin
             done_now = 1'b1;
@@ -315,12 +320,12 @@ module tb_sched;
           first = $urandom_range(0, NumContexts - 1);
           for (int s = 0; s < NumContexts && !sent; s++) begin
             int c;
-            c = ref_slot_ctx[(first + s) % NumContexts];
+            c = ref_slot_ctx[(first+s)%NumContexts];
             if (c >= 0 && !ctx_done_sent[c][spu] && ctx_done_due[c][spu] <= cycle) begin
               if (!spu_in_order || c == oldest_unsent(spu)) begin
                 ctx_done_sent[c][spu] = 1'b1;
                 done_valid[spu] <= 1'b1;
-                done_slot[spu] <= ctx_slot_t'(ctx_slot_of[c]);
+                done_slot[spu]  <= ctx_slot_t'(ctx_slot_of[c]);
                 sent = 1'b1;
               end
             end
@@ -335,7 +340,7 @@ module tb_sched;
         alloc_valid <= 1'b0;
       end else if (!alloc_valid || alloc_fire) begin
         alloc_valid <= (next_ctx < TargetContexts) && ($urandom_range(0, 2) != 0);
-        alloc_job <= random_job(next_ctx);
+        alloc_job   <= random_job(next_ctx);
       end
 
       if (next_ctx >= TargetContexts && ctx_valid == '0 && exp_valid == '0) begin

@@ -1,0 +1,460 @@
+// Layer sequencer. It walks the descriptor chain, reads and checks each
+// descriptor, hands the decoded layer to the tiler and waits until every
+// unit has drained before the next one. Errors and aborts end in a flush of
+// the DMA and a one-cycle clear of all control state before they are
+// reported.
+module esn_seq
+  import esn_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Registers
+    input  logic                           regs_seq_start_i,
+    input  logic                           regs_seq_abort_i,
+    input  addr_t                          regs_seq_chain_base_i,
+    output logic                           seq_regs_busy_o,
+    output logic                           seq_regs_flushing_o,
+    output logic                           seq_regs_done_o,
+    output logic                           seq_regs_error_o,
+    output err_code_e                      seq_regs_error_code_o,
+    output addr_t                          seq_regs_error_addr_o,
+    output logic                           seq_regs_layer_done_o,
+    // Flush and clear
+    output logic                           seq_dma_flush_o,
+    input  logic                           dma_seq_idle_i,
+    input  logic                           dma_seq_writes_pending_i,
+    input  logic                           dma_seq_error_i,
+    input  logic                           dma_seq_error_write_i,
+    input  addr_t                          dma_seq_error_addr_i,
+    output logic                           seq_all_clear_o,
+    // Layer configuration
+    output layer_cfg_t                     seq_all_cfg_o,
+    // DMA read clients (RdDescriptor, RdRowptr)
+    output logic        [             1:0] seq_dma_read_req_valid_o,
+    input  logic        [             1:0] dma_seq_read_req_ready_i,
+    output dma_req_t    [             1:0] seq_dma_read_req_o,
+    input  logic        [             1:0] dma_seq_read_valid_i,
+    input  logic                           dma_seq_read_last_i,
+    input  beat_t                          dma_seq_read_data_i,
+    // Tile masks
+    output logic                           seq_mbuf_load_valid_o,
+    input  logic                           mbuf_seq_load_ready_i,
+    output mbuf_load_t                     seq_mbuf_load_o,
+    input  logic                           mbuf_seq_load_done_i,
+    // Window loads
+    output logic                           seq_sbuf_load_valid_o,
+    input  logic                           sbuf_seq_load_ready_i,
+    output sbuf_load_t                     seq_sbuf_load_o,
+    input  logic                           sbuf_seq_idle_i,
+    // Weight loads, one command stream per group
+    output logic        [   NumGroups-1:0] seq_wfetch_cmd_valid_o,
+    input  logic        [   NumGroups-1:0] wfetch_seq_cmd_ready_i,
+    output weight_cmd_t                    seq_wfetch_cmd_o,
+    input  logic        [   NumGroups-1:0] wfetch_seq_idle_i,
+    // Context allocation
+    output logic                           seq_sched_alloc_valid_o,
+    input  logic                           sched_seq_alloc_ready_i,
+    output ctx_job_t                       seq_sched_alloc_job_o,
+    input  ctx_slot_t                      sched_seq_alloc_slot_i,
+    input  logic        [NumTileSlots-1:0] sched_seq_tile_busy_i,
+    input  logic                           sched_seq_idle_i,
+    input  logic        [   NumGroups-1:0] group_seq_idle_i
+);
+
+  localparam int unsigned DescWords = 18;
+  localparam int unsigned WordsPerBeat = BeatWidth / 32;
+  localparam int unsigned DescKeptBeats = (DescWords + WordsPerBeat - 1) / WordsPerBeat;
+  localparam int unsigned FirstAddrWord = 4;
+  localparam int unsigned NextWord = 17;
+  localparam int unsigned SpanWidth = SizeWidth + 2;
+  localparam int unsigned DescClient = int'(RdDescriptor);
+  localparam int unsigned RowptrClient = int'(RdRowptr);
+
+  typedef enum logic [3:0] {
+    SeqIdle,
+    SeqDescReq,
+    SeqDescData,
+    SeqCheckRange,
+    SeqCheckShape,
+    SeqCheckDone,
+    SeqRun,
+    SeqFlush,
+    SeqClear,
+    SeqSettle,
+    SeqReport
+  } seq_state_e;
+
+  seq_state_e state_q, state_d;
+
+  logic busy_q;
+  logic flushing_q;
+  logic flush_armed_q;
+  addr_t desc_addr_q;
+  logic [DescKeptBeats*WordsPerBeat-1:0][31:0] desc_q;
+  logic [2:0] desc_beat_q;
+  layer_cfg_t cfg_q;
+  logic range_err_q;
+  logic align_err_q;
+  logic shape_err_q;
+  err_code_e err_code_q;
+  addr_t err_addr_q;
+  logic quiet_q;
+
+  logic desc_req_fire;
+  logic desc_beat_fire;
+  logic in_layer;
+  logic flush_start;
+  err_code_e flush_code;
+  addr_t flush_addr;
+  logic desc_fail;
+  err_code_e desc_code;
+  logic quiet_now;
+  logic layer_end;
+
+  logic seq_tiler_start;
+  logic tiler_seq_issued;
+  logic tiler_seq_table_error;
+
+  // Descriptor fields as written
+  logic [31:0] word0, word1, word2, word3;
+  logic [3:0] raw_kernel;
+  logic [1:0] raw_stride;
+  logic [2:0] raw_pad;
+  logic range_bad;
+  logic align_bad;
+  logic [SpanWidth-1:0] height_span;
+  logic [SpanWidth-1:0] width_span;
+  logic [SpanWidth-1:0] out_height_wide;
+  logic [SpanWidth-1:0] out_width_wide;
+  logic [KernelPosWidth-1:0] kernel_positions;
+  logic [11:0] resident_pairs;
+  logic [11:0] in_packet_bits;
+  logic [11:0] out_packet_bits;
+
+  assign word0 = desc_q[0];
+  assign word1 = desc_q[1];
+  assign word2 = desc_q[2];
+  assign word3 = desc_q[3];
+  assign raw_kernel = word1[13:10];
+  assign raw_stride = word1[15:14];
+  assign raw_pad = word1[18:16];
+
+  // Range checks
+  always_comb begin
+    range_bad = 1'b0;
+    if ((word0[7:0] == '0) || (word0[7:0] > 8'(MaxMapSize))) range_bad = 1'b1;
+    if ((word0[15:8] == '0) || (word0[15:8] > 8'(MaxMapSize))) range_bad = 1'b1;
+    if ((word0[25:16] == '0) || (word0[25:16] > 10'd512)) range_bad = 1'b1;
+    if ((word1[9:0] == '0) || (word1[9:0] > 10'd512)) range_bad = 1'b1;
+    if (!raw_kernel[0] || (raw_kernel > 4'd7)) range_bad = 1'b1;
+    if ((raw_stride != 2'd1) && (raw_stride != 2'd2)) range_bad = 1'b1;
+    if (raw_pad > 3'(raw_kernel[2:1])) range_bad = 1'b1;
+    if ((word1[24:19] == '0) || (word1[24:19] > 6'd32)) range_bad = 1'b1;
+    if ((word2[3:0] < 4'(MinCodeWidth)) || (word2[3:0] > 4'(MaxCodeWidth))) range_bad = 1'b1;
+    if ((word2[7:4] < 4'(MinCodeWidth)) || (word2[7:4] > 4'(MaxCodeWidth))) range_bad = 1'b1;
+    if ((word2[31:16] == '0) || word2[31]) range_bad = 1'b1;
+  end
+
+  // Alignment of every address and stride; next is unused on the last layer
+  always_comb begin
+    align_bad = 1'b0;
+    for (int w = FirstAddrWord; w < NextWord; w++) begin
+      if (desc_q[w][3:0] != '0) align_bad = 1'b1;
+    end
+    if (!word3[3] && (desc_q[NextWord][3:0] != '0)) align_bad = 1'b1;
+  end
+
+  // Derived sizes
+  assign height_span = SpanWidth'(cfg_q.in_height) + SpanWidth'({cfg_q.pad, 1'b0})
+      - SpanWidth'(cfg_q.kernel);
+  assign width_span = SpanWidth'(cfg_q.in_width) + SpanWidth'({cfg_q.pad, 1'b0})
+      - SpanWidth'(cfg_q.kernel);
+  assign out_height_wide = (height_span >> cfg_q.stride2) + 1'b1;
+  assign out_width_wide = (width_span >> cfg_q.stride2) + 1'b1;
+  assign in_packet_bits = 12'(cfg_q.in_width) * 12'(cfg_q.in_code_width) + 12'd7;
+  assign out_packet_bits = 12'(cfg_q.out_width) * 12'(cfg_q.out_code_width) + 12'd7;
+  assign resident_pairs = 12'(cfg_q.in_blocks) * 12'(cfg_q.kernel_positions);
+
+  always_comb begin
+    unique case (cfg_q.kernel)
+      3'd1: kernel_positions = KernelPosWidth'(1);
+      3'd3: kernel_positions = KernelPosWidth'(9);
+      3'd5: kernel_positions = KernelPosWidth'(25);
+      default: kernel_positions = KernelPosWidth'(49);
+    endcase
+  end
+
+  // Errors
+  assign in_layer = busy_q && !flushing_q && (state_q != SeqReport);
+  assign flush_start = in_layer && (dma_seq_error_i || tiler_seq_table_error || regs_seq_abort_i);
+
+  always_comb begin
+    if (dma_seq_error_i) begin
+      flush_code = dma_seq_error_write_i ? ErrAxiWrite : ErrAxiRead;
+      flush_addr = dma_seq_error_addr_i;
+    end else if (tiler_seq_table_error) begin
+      flush_code = ErrMaskTable;
+      flush_addr = desc_addr_q;
+    end else begin
+      flush_code = ErrAborted;
+      flush_addr = '0;
+    end
+  end
+
+  assign desc_fail = range_err_q || shape_err_q || align_err_q;
+  always_comb begin
+    if (range_err_q) begin
+      desc_code = ErrDescRange;
+    end else if (shape_err_q) begin
+      desc_code = ErrDescShape;
+    end else begin
+      desc_code = ErrDescAlign;
+    end
+  end
+
+  // Layer end: two quiet cycles in a row
+  assign quiet_now = tiler_seq_issued
+      && sched_seq_idle_i
+      && (group_seq_idle_i == '1)
+      && sbuf_seq_idle_i
+      && (wfetch_seq_idle_i == '1)
+      && !dma_seq_writes_pending_i;
+  assign layer_end = (state_q == SeqRun) && !flush_start && quiet_q && quiet_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= (state_q == SeqRun) && quiet_now;
+    end
+  end
+
+  // Descriptor read
+  assign desc_req_fire = seq_dma_read_req_valid_o[DescClient] && dma_seq_read_req_ready_i[DescClient];
+  assign desc_beat_fire = (state_q == SeqDescData) && dma_seq_read_valid_i[DescClient];
+
+  assign seq_dma_read_req_valid_o[DescClient] = (state_q == SeqDescReq);
+  assign seq_dma_read_req_o[DescClient].addr = desc_addr_q;
+  assign seq_dma_read_req_o[DescClient].beats = DmaLenWidth'(DescriptorBeats);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_beat_q <= '0;
+    end else if (state_q != SeqDescData) begin
+      desc_beat_q <= '0;
+    end else if (desc_beat_fire) begin
+      desc_beat_q <= desc_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_beat_fire) begin
+      for (int b = 0; b < DescKeptBeats; b++) begin
+        if (desc_beat_q == 3'(b)) begin
+          desc_q[b*WordsPerBeat+:WordsPerBeat] <= dma_seq_read_data_i;
+        end
+      end
+    end
+  end
+
+  // Control state
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      SeqIdle: begin
+        if (regs_seq_start_i) begin
+          state_d = SeqDescReq;
+        end
+      end
+      SeqDescReq: begin
+        if (desc_req_fire) begin
+          state_d = SeqDescData;
+        end
+      end
+      SeqDescData: begin
+        if (desc_beat_fire && dma_seq_read_last_i) begin
+          state_d = SeqCheckRange;
+        end
+      end
+      SeqCheckRange: state_d = SeqCheckShape;
+      SeqCheckShape: state_d = SeqCheckDone;
+      SeqCheckDone: state_d = desc_fail ? SeqReport : SeqRun;
+      SeqRun: begin
+        if (layer_end) begin
+          state_d = cfg_q.last ? SeqIdle : SeqDescReq;
+        end
+      end
+      SeqFlush: begin
+        if (flush_armed_q && dma_seq_idle_i) begin
+          state_d = SeqClear;
+        end
+      end
+      SeqClear: state_d = SeqSettle;
+      SeqSettle: state_d = SeqReport;
+      SeqReport: state_d = SeqIdle;
+      default: state_d = SeqIdle;
+    endcase
+    if (flush_start) begin
+      state_d = SeqFlush;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SeqIdle;
+      busy_q <= 1'b0;
+      flushing_q <= 1'b0;
+      flush_armed_q <= 1'b0;
+      desc_addr_q <= '0;
+      err_code_q <= ErrNone;
+      err_addr_q <= '0;
+    end else begin
+      state_q <= state_d;
+      flush_armed_q <= (state_q == SeqFlush);
+
+      if ((state_q == SeqIdle) && regs_seq_start_i) begin
+        busy_q <= 1'b1;
+        desc_addr_q <= regs_seq_chain_base_i;
+      end
+
+      if (layer_end && !cfg_q.last) begin
+        desc_addr_q <= cfg_q.next;
+      end
+
+      if ((state_q == SeqCheckDone) && desc_fail) begin
+        err_code_q <= desc_code;
+        err_addr_q <= desc_addr_q;
+      end
+
+      if (flush_start) begin
+        flushing_q <= 1'b1;
+        err_code_q <= flush_code;
+        err_addr_q <= flush_addr;
+      end
+
+      if ((layer_end && cfg_q.last) || (state_q == SeqReport)) begin
+        busy_q <= 1'b0;
+        flushing_q <= 1'b0;
+        desc_addr_q <= '0;
+        err_code_q <= ErrNone;
+        err_addr_q <= '0;
+      end
+    end
+  end
+
+  // Decoded layer, built over the three check cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+      range_err_q <= 1'b0;
+      align_err_q <= 1'b0;
+      shape_err_q <= 1'b0;
+    end else if (seq_all_clear_o) begin
+      cfg_q <= '0;
+      range_err_q <= 1'b0;
+      align_err_q <= 1'b0;
+      shape_err_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        SeqCheckRange: begin
+          range_err_q <= range_bad;
+          align_err_q <= align_bad;
+          shape_err_q <= 1'b0;
+          cfg_q <= '0;
+          cfg_q.in_height <= word0[7:0];
+          cfg_q.in_width <= word0[15:8];
+          cfg_q.in_channels <= word0[25:16];
+          cfg_q.out_channels <= word1[9:0];
+          cfg_q.kernel <= raw_kernel[KernelWidth-1:0];
+          cfg_q.stride2 <= (raw_stride == 2'd2);
+          cfg_q.pad <= raw_pad[PadWidth-1:0];
+          cfg_q.timesteps <= word1[24:19];
+          cfg_q.in_code_width <= word2[3:0];
+          cfg_q.out_code_width <= word2[7:4];
+          cfg_q.leak <= word2[15:8];
+          cfg_q.threshold <= word2[31:16];
+          cfg_q.reset_subtract <= word3[0];
+          cfg_q.write_membranes <= word3[1];
+          cfg_q.classifier <= word3[2];
+          cfg_q.last <= word3[3];
+          cfg_q.in_base <= desc_q[4];
+          cfg_q.in_t_stride <= desc_q[5];
+          cfg_q.in_ib_stride <= desc_q[6];
+          cfg_q.out_base <= desc_q[7];
+          cfg_q.out_t_stride <= desc_q[8];
+          cfg_q.out_ob_stride <= desc_q[9];
+          cfg_q.weight_base <= desc_q[10];
+          cfg_q.mask_base <= desc_q[11];
+          cfg_q.mask_ob_stride <= desc_q[12];
+          cfg_q.rowptr_base <= desc_q[13];
+          cfg_q.membrane_base <= desc_q[14];
+          cfg_q.membrane_ob_stride <= desc_q[15];
+          cfg_q.count_base <= desc_q[16];
+          cfg_q.next <= desc_q[17];
+        end
+        SeqCheckShape: begin
+          shape_err_q <= height_span[SpanWidth-1] || width_span[SpanWidth-1]
+              || (out_height_wide > SpanWidth'(MaxMapSize))
+              || (out_width_wide > SpanWidth'(MaxMapSize));
+          cfg_q.out_height <= out_height_wide[SizeWidth-1:0];
+          cfg_q.out_width <= out_width_wide[SizeWidth-1:0];
+          cfg_q.in_blocks <= (BlockWidth + 1)'((cfg_q.in_channels + 10'd15) >> 4);
+          cfg_q.out_blocks <= (BlockWidth + 1)'((cfg_q.out_channels + 10'd15) >> 4);
+          cfg_q.kernel_positions <= kernel_positions;
+          cfg_q.in_packet_max <= PacketLenWidth'((in_packet_bits >> 3) + 1'b1);
+        end
+        SeqCheckDone: begin
+          cfg_q.out_packet_max   <= PacketLenWidth'((out_packet_bits >> 3) + 1'b1);
+          cfg_q.weights_resident <= (resident_pairs <= 12'(ResidentMaxPairs));
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign seq_all_cfg_o = cfg_q;
+  assign seq_tiler_start = (state_q == SeqCheckDone) && !desc_fail && !flush_start;
+
+  // Outputs to the registers and the flush
+  assign seq_regs_busy_o = busy_q;
+  assign seq_regs_flushing_o = flushing_q;
+  assign seq_regs_layer_done_o = layer_end;
+  assign seq_regs_done_o = layer_end && cfg_q.last;
+  assign seq_regs_error_o = (state_q == SeqReport);
+  assign seq_regs_error_code_o = err_code_q;
+  assign seq_regs_error_addr_o = err_addr_q;
+  assign seq_dma_flush_o = (state_q == SeqFlush);
+  assign seq_all_clear_o = (state_q == SeqClear);
+
+  esn_tiler u_tiler (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .seq_tiler_clear_i         (seq_all_clear_o),
+      .seq_tiler_cfg_i           (cfg_q),
+      .seq_tiler_start_i         (seq_tiler_start),
+      .tiler_seq_issued_o        (tiler_seq_issued),
+      .tiler_seq_table_error_o   (tiler_seq_table_error),
+      .tiler_dma_read_req_valid_o(seq_dma_read_req_valid_o[RowptrClient]),
+      .dma_tiler_read_req_ready_i(dma_seq_read_req_ready_i[RowptrClient]),
+      .tiler_dma_read_req_o      (seq_dma_read_req_o[RowptrClient]),
+      .dma_tiler_read_valid_i    (dma_seq_read_valid_i[RowptrClient]),
+      .dma_tiler_read_last_i     (dma_seq_read_last_i),
+      .dma_tiler_read_data_i     (dma_seq_read_data_i),
+      .tiler_mbuf_load_valid_o   (seq_mbuf_load_valid_o),
+      .mbuf_tiler_load_ready_i   (mbuf_seq_load_ready_i),
+      .tiler_mbuf_load_o         (seq_mbuf_load_o),
+      .mbuf_tiler_load_done_i    (mbuf_seq_load_done_i),
+      .tiler_sbuf_load_valid_o   (seq_sbuf_load_valid_o),
+      .sbuf_tiler_load_ready_i   (sbuf_seq_load_ready_i),
+      .tiler_sbuf_load_o         (seq_sbuf_load_o),
+      .tiler_wfetch_cmd_valid_o  (seq_wfetch_cmd_valid_o),
+      .wfetch_tiler_cmd_ready_i  (wfetch_seq_cmd_ready_i),
+      .tiler_wfetch_cmd_o        (seq_wfetch_cmd_o),
+      .tiler_sched_alloc_valid_o (seq_sched_alloc_valid_o),
+      .sched_tiler_alloc_ready_i (sched_seq_alloc_ready_i),
+      .tiler_sched_alloc_job_o   (seq_sched_alloc_job_o),
+      .sched_tiler_alloc_slot_i  (sched_seq_alloc_slot_i),
+      .sched_tiler_tile_busy_i   (sched_seq_tile_busy_i)
+  );
+
+endmodule
