@@ -1167,19 +1167,18 @@ module esn_fetch
     end
   end
 
-  // Span of the delivered columns; channels ascend with the column index
+  // Span of the delivered columns. Channels ascend with the column index in a legal block,
+  // but we take the true minimum and maximum so a block with idx0 > idx1 cannot hang a stream.
   always_comb begin
-    start_beat = '0;
+    start_beat = '1;
     end_beat   = '0;
     start_addr = '0;
-    for (int col = NumStreams - 1; col >= 0; col--) begin
-      if (deliver[col]) begin
+    for (int col = 0; col < NumStreams; col++) begin
+      if (deliver[col] && record.first[col] <= start_beat) begin
         start_beat = record.first[col];
         start_addr = record.addr[col];
       end
-    end
-    for (int col = 0; col < NumStreams; col++) begin
-      if (deliver[col]) begin
+      if (deliver[col] && record.last[col] > end_beat) begin
         end_beat = record.last[col];
       end
     end

@@ -341,7 +341,8 @@ module tb_fetch_env
           if (idx1 < 3) idx1++;
           else idx0--;
         end
-        if (idx0 > idx1) begin
+        // A few blocks break the idx0 < idx1 rule, which the front end must survive
+        if (idx0 > idx1 && !gen_chance(5)) begin
           int swap;
           swap = idx0;
           idx0 = idx1;
