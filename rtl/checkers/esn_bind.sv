@@ -322,4 +322,28 @@ module esn_bind;
       .seq_sched_alloc_job_o   (seq_sched_alloc_job_o)
   );
 
+  bind esn_sbuf esn_sbuf_chk u_sbuf_chk (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .core_all_clear_i         (core_all_clear_i),
+      .sbuf_dma_read_req_valid_o(sbuf_dma_read_req_valid_o),
+      .dma_sbuf_read_req_ready_i(dma_sbuf_read_req_ready_i),
+      .sbuf_dma_read_req_o      (sbuf_dma_read_req_o),
+      .sbuf_spu_item_valid_o    (sbuf_spu_item_valid_o),
+      .sbuf_spu_item_o          (sbuf_spu_item_o),
+      .spu_sbuf_item_ack_i      (spu_sbuf_item_ack_i),
+      .spu_sbuf_read_valid_i    (spu_sbuf_read_valid_i),
+      .sbuf_spu_read_ready_o    (sbuf_spu_read_ready_o),
+      .spu_sbuf_read_addr_i     (spu_sbuf_read_addr_i),
+      .allocate_i               (u_loader.allocate),
+      .allocate_beats_i         (u_loader.window_beats[u_loader.issue_slot_q]),
+      .occupancy_i              (u_loader.occupancy_q),
+      .publish_i                (item_push),
+      .publish_item_i           (item_new),
+      .free_i                   (item_free),
+      .free_beats_i             (items_q[item_tail_q[3:0]].beats),
+      .queue_count_i            (u_ring.queue_count_q),
+      .bank_write_i             (u_ring.bank_write)
+  );
+
 endmodule
