@@ -245,7 +245,9 @@ module tb_accum;
   function automatic job_c make_saturation_job(int unsigned ctx_slot, int unsigned tile_slot);
     job_c job = new();
     for (int sign = 0; sign < 2; sign++) begin
-      pair_c pair = new();
+      pair_c pair;
+      pair = new();
+      pair.tag = '0;
       pair.tag.ctx_slot = ctx_slot_t'(ctx_slot);
       pair.tag.tile_slot = tile_slot[0];
       pair.weights.col_valid = '1;

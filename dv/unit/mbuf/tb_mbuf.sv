@@ -59,6 +59,7 @@ module tb_mbuf;
   longint                      cycle = 0;
   int unsigned                 entries_seen = 0;
   int unsigned                 loads_done = 0;
+  int unsigned                 loads_cut = 0;
   int unsigned                 beats_outstanding = 0;
   int unsigned                 max_outstanding = 0;
   bit                          load_open = 0;
@@ -240,6 +241,7 @@ module tb_mbuf;
 
     if (clear_midway) begin
       repeat (20 + pick(200)) @(negedge clk);
+      if (load_open) loads_cut++;
       core_all_clear = 1'b1;
       @(negedge clk);
       core_all_clear = 1'b0;
@@ -271,7 +273,7 @@ module tb_mbuf;
     end
     repeat (10) @(negedge clk);
 
-    if (errors == 0 && loads_done == Loads - Loads / 15 && entries_seen > 10_000) begin
+    if (errors == 0 && loads_cut != 0 && loads_done == Loads - loads_cut && entries_seen > 10_000) begin
       $display("PASS tb_mbuf: %0d loads, %0d entries, %0d beats outstanding at most, %0d cycles",
                loads_done, entries_seen, max_outstanding, cycle);
       $finish;
