@@ -19,9 +19,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_regs.sv" -match "*'apb_paddr_i'*"
 // Reserved descriptor bits and words 18 to 31 are read but ignored
 lint_off -rule UNUSEDSIGNAL -file "*/esn_seq.sv" -match "*'word*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_seq.sv" -match "*'desc_q'*"
-// The tiler reads only the layer fields that shape the work order
+// The tiler and the issuer read only the layer fields that shape the work order
 lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*/esn_tiler.sv" -match "*'cur_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_tile_issuer.sv" -match "*'cfg'*"
+// The issuer keeps its own alternating tile slot instead of the one in the tile record
+lint_off -rule UNUSEDSIGNAL -file "*/esn_tile_issuer.sv" -match "*'cur_tile_q'*"
 // These checkers reset their shadow counters asynchronously and also sample the reset level in
 // properties (disable iff, AXI levels during reset)
 lint_off -rule SYNCASYNCNET -file "*/checkers/esn_dma_chk.sv"

@@ -13,6 +13,7 @@ rtl/esn_sbuf.sv
 rtl/esn_mbuf.sv
 rtl/esn_wfetch.sv
 rtl/esn_tiler.sv
+rtl/esn_tile_issuer.sv
 rtl/esn_seq.sv
 rtl/esn_sched.sv
 rtl/esn_widx_decoder.sv

@@ -1,8 +1,8 @@
 // Layer sequencer. It walks the descriptor chain, reads and checks each
-// descriptor, hands the decoded layer to the tiler and waits until every
-// unit has drained before the next one. Errors and aborts end in a flush of
-// the DMA and a one-cycle clear of all control state before they are
-// reported.
+// descriptor, hands the decoded layer to the tiler and the issuer and waits
+// until every unit has drained before the next one. Errors and aborts end in
+// a flush of the DMA and a one-cycle clear of all control state before they
+// are reported.
 module esn_seq
   import esn_pkg::*;
 (
@@ -114,6 +114,15 @@ module esn_seq
   logic seq_tiler_start;
   logic tiler_seq_issued;
   logic tiler_seq_table_error;
+  logic tiler_issuer_tile_valid;
+  logic issuer_tiler_tile_ready;
+  mbuf_load_t tiler_issuer_tile;
+  logic [PassWidth-1:0] tiler_issuer_pass;
+  logic tiler_issuer_first_tile;
+  logic tiler_issuer_last_tile;
+  logic tiler_issuer_last_pass;
+  logic [CoordWidth-1:0] tiler_issuer_window_row_first;
+  logic [WindowRowWidth-1:0] tiler_issuer_window_rows;
 
   // Descriptor fields as written
   logic [31:0] word0, word1, word2, word3;
@@ -155,7 +164,7 @@ module esn_seq
     if ((word2[31:16] == '0) || word2[31]) range_bad = 1'b1;
   end
 
-  // Alignment of every address and stride; next is unused on the last layer
+  // Alignment of every address and stride, next only when it is followed
   always_comb begin
     align_bad = 1'b0;
     for (int w = FirstAddrWord; w < NextWord; w++) begin
@@ -212,7 +221,7 @@ module esn_seq
     end
   end
 
-  // Layer end: two quiet cycles in a row
+  // Layer end after two quiet cycles in a row
   assign quiet_now = tiler_seq_issued
       && sched_seq_idle_i
       && (group_seq_idle_i == '1)
@@ -427,34 +436,60 @@ module esn_seq
   assign seq_all_clear_o = (state_q == SeqClear);
 
   esn_tiler u_tiler (
-      .clk_i                     (clk_i),
-      .rst_ni                    (rst_ni),
-      .seq_tiler_clear_i         (seq_all_clear_o),
-      .seq_tiler_cfg_i           (cfg_q),
-      .seq_tiler_start_i         (seq_tiler_start),
-      .tiler_seq_issued_o        (tiler_seq_issued),
-      .tiler_seq_table_error_o   (tiler_seq_table_error),
-      .tiler_dma_read_req_valid_o(seq_dma_read_req_valid_o[RowptrClient]),
-      .dma_tiler_read_req_ready_i(dma_seq_read_req_ready_i[RowptrClient]),
-      .tiler_dma_read_req_o      (seq_dma_read_req_o[RowptrClient]),
-      .dma_tiler_read_valid_i    (dma_seq_read_valid_i[RowptrClient]),
-      .dma_tiler_read_last_i     (dma_seq_read_last_i),
-      .dma_tiler_read_data_i     (dma_seq_read_data_i),
-      .tiler_mbuf_load_valid_o   (seq_mbuf_load_valid_o),
-      .mbuf_tiler_load_ready_i   (mbuf_seq_load_ready_i),
-      .tiler_mbuf_load_o         (seq_mbuf_load_o),
-      .mbuf_tiler_load_done_i    (mbuf_seq_load_done_i),
-      .tiler_sbuf_load_valid_o   (seq_sbuf_load_valid_o),
-      .sbuf_tiler_load_ready_i   (sbuf_seq_load_ready_i),
-      .tiler_sbuf_load_o         (seq_sbuf_load_o),
-      .tiler_wfetch_cmd_valid_o  (seq_wfetch_cmd_valid_o),
-      .wfetch_tiler_cmd_ready_i  (wfetch_seq_cmd_ready_i),
-      .tiler_wfetch_cmd_o        (seq_wfetch_cmd_o),
-      .tiler_sched_alloc_valid_o (seq_sched_alloc_valid_o),
-      .sched_tiler_alloc_ready_i (sched_seq_alloc_ready_i),
-      .tiler_sched_alloc_job_o   (seq_sched_alloc_job_o),
-      .sched_tiler_alloc_slot_i  (sched_seq_alloc_slot_i),
-      .sched_tiler_tile_busy_i   (sched_seq_tile_busy_i)
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .seq_tiler_clear_i              (seq_all_clear_o),
+      .seq_tiler_cfg_i                (cfg_q),
+      .seq_tiler_start_i              (seq_tiler_start),
+      .tiler_seq_table_error_o        (tiler_seq_table_error),
+      .tiler_dma_read_req_valid_o     (seq_dma_read_req_valid_o[RowptrClient]),
+      .dma_tiler_read_req_ready_i     (dma_seq_read_req_ready_i[RowptrClient]),
+      .tiler_dma_read_req_o           (seq_dma_read_req_o[RowptrClient]),
+      .dma_tiler_read_valid_i         (dma_seq_read_valid_i[RowptrClient]),
+      .dma_tiler_read_last_i          (dma_seq_read_last_i),
+      .dma_tiler_read_data_i          (dma_seq_read_data_i),
+      .tiler_issuer_tile_valid_o      (tiler_issuer_tile_valid),
+      .issuer_tiler_tile_ready_i      (issuer_tiler_tile_ready),
+      .tiler_issuer_tile_o            (tiler_issuer_tile),
+      .tiler_issuer_pass_o            (tiler_issuer_pass),
+      .tiler_issuer_first_tile_o      (tiler_issuer_first_tile),
+      .tiler_issuer_last_tile_o       (tiler_issuer_last_tile),
+      .tiler_issuer_last_pass_o       (tiler_issuer_last_pass),
+      .tiler_issuer_window_row_first_o(tiler_issuer_window_row_first),
+      .tiler_issuer_window_rows_o     (tiler_issuer_window_rows)
+  );
+
+  esn_tile_issuer u_issuer (
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .seq_issuer_clear_i             (seq_all_clear_o),
+      .seq_issuer_cfg_i               (cfg_q),
+      .seq_issuer_start_i             (seq_tiler_start),
+      .issuer_seq_issued_o            (tiler_seq_issued),
+      .tiler_issuer_tile_valid_i      (tiler_issuer_tile_valid),
+      .issuer_tiler_tile_ready_o      (issuer_tiler_tile_ready),
+      .tiler_issuer_tile_i            (tiler_issuer_tile),
+      .tiler_issuer_pass_i            (tiler_issuer_pass),
+      .tiler_issuer_first_tile_i      (tiler_issuer_first_tile),
+      .tiler_issuer_last_tile_i       (tiler_issuer_last_tile),
+      .tiler_issuer_last_pass_i       (tiler_issuer_last_pass),
+      .tiler_issuer_window_row_first_i(tiler_issuer_window_row_first),
+      .tiler_issuer_window_rows_i     (tiler_issuer_window_rows),
+      .issuer_mbuf_load_valid_o       (seq_mbuf_load_valid_o),
+      .mbuf_issuer_load_ready_i       (mbuf_seq_load_ready_i),
+      .issuer_mbuf_load_o             (seq_mbuf_load_o),
+      .mbuf_issuer_load_done_i        (mbuf_seq_load_done_i),
+      .issuer_sbuf_load_valid_o       (seq_sbuf_load_valid_o),
+      .sbuf_issuer_load_ready_i       (sbuf_seq_load_ready_i),
+      .issuer_sbuf_load_o             (seq_sbuf_load_o),
+      .issuer_wfetch_cmd_valid_o      (seq_wfetch_cmd_valid_o),
+      .wfetch_issuer_cmd_ready_i      (wfetch_seq_cmd_ready_i),
+      .issuer_wfetch_cmd_o            (seq_wfetch_cmd_o),
+      .issuer_sched_alloc_valid_o     (seq_sched_alloc_valid_o),
+      .sched_issuer_alloc_ready_i     (sched_seq_alloc_ready_i),
+      .issuer_sched_alloc_job_o       (seq_sched_alloc_job_o),
+      .sched_issuer_alloc_slot_i      (sched_seq_alloc_slot_i),
+      .sched_issuer_tile_busy_i       (sched_seq_tile_busy_i)
   );
 
 endmodule

@@ -1,43 +1,34 @@
-// Work generator behind the sequencer. The cutter loads and checks the row
-// pointer tables of a pass, then cuts the pass into tiles one output row per
-// cycle. The issuer takes one tile at a time, loads its masks, allocates its
-// contexts in batches and sends the window loads and weight commands.
+// Tile cutter of the sequencer. For each pass it reads the row pointer tables
+// of the existing blocks into a RAM and checks them, then cuts the pass into
+// tiles, growing a tile by one output row per cycle. The row reads run two
+// cycles ahead of the decision. Cut tiles wait in a one-entry queue for the
+// issuer.
 module esn_tiler
   import esn_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           seq_tiler_clear_i,
-    input  layer_cfg_t                     seq_tiler_cfg_i,
-    input  logic                           seq_tiler_start_i,
-    output logic                           tiler_seq_issued_o,
-    output logic                           tiler_seq_table_error_o,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            seq_tiler_clear_i,
+    input  layer_cfg_t                      seq_tiler_cfg_i,
+    input  logic                            seq_tiler_start_i,
+    output logic                            tiler_seq_table_error_o,
     // Row pointer reads
-    output logic                           tiler_dma_read_req_valid_o,
-    input  logic                           dma_tiler_read_req_ready_i,
-    output dma_req_t                       tiler_dma_read_req_o,
-    input  logic                           dma_tiler_read_valid_i,
-    input  logic                           dma_tiler_read_last_i,
-    input  beat_t                          dma_tiler_read_data_i,
-    // Tile masks
-    output logic                           tiler_mbuf_load_valid_o,
-    input  logic                           mbuf_tiler_load_ready_i,
-    output mbuf_load_t                     tiler_mbuf_load_o,
-    input  logic                           mbuf_tiler_load_done_i,
-    // Window loads
-    output logic                           tiler_sbuf_load_valid_o,
-    input  logic                           sbuf_tiler_load_ready_i,
-    output sbuf_load_t                     tiler_sbuf_load_o,
-    // Weight commands
-    output logic        [   NumGroups-1:0] tiler_wfetch_cmd_valid_o,
-    input  logic        [   NumGroups-1:0] wfetch_tiler_cmd_ready_i,
-    output weight_cmd_t                    tiler_wfetch_cmd_o,
-    // Context allocation
-    output logic                           tiler_sched_alloc_valid_o,
-    input  logic                           sched_tiler_alloc_ready_i,
-    output ctx_job_t                       tiler_sched_alloc_job_o,
-    input  ctx_slot_t                      sched_tiler_alloc_slot_i,
-    input  logic        [NumTileSlots-1:0] sched_tiler_tile_busy_i
+    output logic                            tiler_dma_read_req_valid_o,
+    input  logic                            dma_tiler_read_req_ready_i,
+    output dma_req_t                        tiler_dma_read_req_o,
+    input  logic                            dma_tiler_read_valid_i,
+    input  logic                            dma_tiler_read_last_i,
+    input  beat_t                           dma_tiler_read_data_i,
+    // Cut tiles
+    output logic                            tiler_issuer_tile_valid_o,
+    input  logic                            issuer_tiler_tile_ready_i,
+    output mbuf_load_t                      tiler_issuer_tile_o,
+    output logic       [     PassWidth-1:0] tiler_issuer_pass_o,
+    output logic                            tiler_issuer_first_tile_o,
+    output logic                            tiler_issuer_last_tile_o,
+    output logic                            tiler_issuer_last_pass_o,
+    output logic       [    CoordWidth-1:0] tiler_issuer_window_row_first_o,
+    output logic       [WindowRowWidth-1:0] tiler_issuer_window_rows_o
 );
 
   localparam int unsigned RowWidth = SizeWidth;
@@ -77,23 +68,8 @@ module esn_tiler
     CutError
   } cut_state_e;
 
-  typedef enum logic [3:0] {
-    IssIdle,
-    IssWeightPass,
-    IssMaskWait,
-    IssMaskReq,
-    IssMaskDone,
-    IssAlloc,
-    IssWeightIb,
-    IssLoad,
-    IssDone
-  } iss_state_e;
-
   layer_cfg_t cfg;
   assign cfg = seq_tiler_cfg_i;
-
-  // ---------------------------------------------------------------------
-  // Cutter
 
   cut_state_e cut_state_q, cut_state_d;
 
@@ -239,8 +215,8 @@ module esn_tiler
     end
   end
 
-  // Table check: entries never decrease, a row holds at most W_out entries
-  // and every entry fits an ordinal
+  // Table check. Entries must never decrease and a row holds at most W_out
+  // entries. We also reject an entry that does not fit a 15-bit ordinal.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chk_valid_s1_q <= 1'b0;
@@ -304,8 +280,8 @@ module esn_tiler
       .wdata_i(table_wdata)
   );
 
-  // Row reads run ahead of the evaluation; a result is used only when it
-  // carries the row right after the tile's current end
+  // Row reads run ahead of the evaluation. A result is used only when it
+  // carries the row right after the current end of the tile.
   assign rd_valid = (cut_state_q == CutRows) && (rd_row_q <= cfg.out_height);
   assign table_re = rd_valid ? pass_exists : '0;
 
@@ -540,283 +516,20 @@ module esn_tiler
     end
   end
 
-  // ---------------------------------------------------------------------
-  // Issuer
-
-  iss_state_e iss_state_q, iss_state_d;
-
-  tile_t cur_q;
-  logic tile_slot_q;
-  logic [TimestepWidth-1:0] t0_q;
-  logic batch_pair;
-  logic batch_last;
-  logic alloc_ctx_q;
-  ctx_slot_t [BatchContexts-1:0] ctx_slot_q;
-  logic [BlockWidth-1:0] ib_q;
-  logic last_ib;
-  logic item_ctx_q;
-  logic item_release_ib;
-  addr_t t_base_q;
-  addr_t [BatchContexts-1:0] region_q;
-  logic [NumGroups-1:0] wcmd_pending_q;
-  logic [NumGroups-1:0] wcmd_onehot;
-  logic [GroupWidth-1:0] wcmd_group;
-  logic wcmd_fire;
-  logic mask_done_seen_q;
-  logic mask_fire;
-  logic alloc_fire;
-  logic load_fire;
-  logic batch_start;
-  logic [NumGroups-1:0] ib_cmd_groups;
-  ctx_job_t job;
-
-  assign tile_pop = (iss_state_q == IssIdle) && tile_valid_q;
-  assign batch_pair = ((t0_q + 1'b1) < cfg.timesteps);
-  assign batch_last = ((t0_q + TimestepWidth'(BatchContexts)) >= cfg.timesteps);
-  assign last_ib = (({1'b0, ib_q} + 1'b1) == cfg.in_blocks);
-  assign item_release_ib = !batch_pair || item_ctx_q;
-
-  always_comb begin
-    for (int g = 0; g < NumGroups; g++) begin
-      ib_cmd_groups[g] = cur_q.group_exists[g] && (cur_q.group_entries[g] != '0);
-    end
-  end
-
-  // Weight commands go out one group at a time, lowest group first
-  always_comb begin
-    wcmd_onehot = '0;
-    wcmd_group  = '0;
-    for (int g = NumGroups - 1; g >= 0; g--) begin
-      if (wcmd_pending_q[g]) begin
-        wcmd_group = GroupWidth'(g);
-      end
-    end
-    if (wcmd_pending_q != '0) begin
-      wcmd_onehot[wcmd_group] = 1'b1;
-    end
-  end
-
-  assign tiler_wfetch_cmd_valid_o = ((iss_state_q == IssWeightPass) || (iss_state_q == IssWeightIb))
-      ? wcmd_onehot : '0;
-  assign tiler_wfetch_cmd_o.ob = cur_q.group_ob[wcmd_group];
-  assign tiler_wfetch_cmd_o.ib_first = (iss_state_q == IssWeightPass) ? '0 : ib_q;
-  assign tiler_wfetch_cmd_o.ib_count = (iss_state_q == IssWeightPass) ? cfg.in_blocks
-      : (BlockWidth + 1)'(1);
-  assign wcmd_fire = (tiler_wfetch_cmd_valid_o & wfetch_tiler_cmd_ready_i) != '0;
-
-  // Mask load
-  assign tiler_mbuf_load_valid_o = (iss_state_q == IssMaskReq);
-  assign tiler_mbuf_load_o.tile_slot = tile_slot_q;
-  assign tiler_mbuf_load_o.tile_row_first = cur_q.row_first;
-  assign tiler_mbuf_load_o.tile_rows = cur_q.rows;
-  assign tiler_mbuf_load_o.group_exists = cur_q.group_exists;
-  assign tiler_mbuf_load_o.group_ob = cur_q.group_ob;
-  assign tiler_mbuf_load_o.group_entries = cur_q.group_entries;
-  assign tiler_mbuf_load_o.group_ordinal_base = cur_q.group_ordinal_base;
-  assign mask_fire = tiler_mbuf_load_valid_o && mbuf_tiler_load_ready_i;
-
-  // Context allocation
-  always_comb begin
-    job = '0;
-    job.pass = cur_q.pass;
-    job.tile_slot = tile_slot_q;
-    job.tile_row_first = cur_q.row_first;
-    job.tile_rows = cur_q.rows;
-    job.window_row_first = cur_q.window_row_first;
-    job.window_rows = cur_q.window_rows;
-    job.timestep = t0_q + TimestepWidth'(alloc_ctx_q);
-    job.first_timestep = (job.timestep == '0);
-    job.last_timestep = ((job.timestep + 1'b1) == cfg.timesteps);
-    job.last_tile = cur_q.last_tile;
-    job.group_exists = cur_q.group_exists;
-    job.group_entries = cur_q.group_entries;
-    job.group_ordinal_base = cur_q.group_ordinal_base;
-  end
-
-  assign tiler_sched_alloc_valid_o = (iss_state_q == IssAlloc);
-  assign tiler_sched_alloc_job_o = job;
-  assign alloc_fire = tiler_sched_alloc_valid_o && sched_tiler_alloc_ready_i;
-
-  // Window loads
-  assign tiler_sbuf_load_valid_o = (iss_state_q == IssLoad);
-  assign tiler_sbuf_load_o.ctx_slot = ctx_slot_q[item_ctx_q];
-  assign tiler_sbuf_load_o.ib = ib_q;
-  assign tiler_sbuf_load_o.last_ib = last_ib;
-  assign tiler_sbuf_load_o.release_ib = item_release_ib;
-  assign tiler_sbuf_load_o.release_all = cur_q.last_tile && batch_last && last_ib && item_release_ib;
-  assign tiler_sbuf_load_o.region = region_q[item_ctx_q];
-  assign tiler_sbuf_load_o.window_row_first = cur_q.window_row_first;
-  assign tiler_sbuf_load_o.window_rows = cur_q.window_rows;
-  assign load_fire = tiler_sbuf_load_valid_o && sbuf_tiler_load_ready_i;
-
-  assign batch_start = ((iss_state_q == IssMaskDone) && (mask_done_seen_q || mbuf_tiler_load_done_i))
-      || (load_fire && item_release_ib && last_ib && !batch_last);
-
-  always_comb begin
-    iss_state_d = iss_state_q;
-    unique case (iss_state_q)
-      IssIdle: begin
-        if (tile_pop) begin
-          if (cfg.weights_resident && tile_q.first_tile) begin
-            iss_state_d = IssWeightPass;
-          end else begin
-            iss_state_d = IssMaskWait;
-          end
-        end
-      end
-      IssWeightPass: begin
-        if (wcmd_fire && ((wcmd_pending_q & ~wcmd_onehot) == '0)) begin
-          iss_state_d = IssMaskWait;
-        end
-      end
-      IssMaskWait: begin
-        if (!sched_tiler_tile_busy_i[tile_slot_q]) begin
-          iss_state_d = IssMaskReq;
-        end
-      end
-      IssMaskReq: begin
-        if (mask_fire) begin
-          iss_state_d = IssMaskDone;
-        end
-      end
-      IssMaskDone: begin
-        if (batch_start) begin
-          iss_state_d = IssAlloc;
-        end
-      end
-      IssAlloc: begin
-        if (alloc_fire && (!batch_pair || alloc_ctx_q)) begin
-          if (!cfg.weights_resident && (ib_cmd_groups != '0)) begin
-            iss_state_d = IssWeightIb;
-          end else begin
-            iss_state_d = IssLoad;
-          end
-        end
-      end
-      IssWeightIb: begin
-        if (wcmd_fire && ((wcmd_pending_q & ~wcmd_onehot) == '0)) begin
-          iss_state_d = IssLoad;
-        end
-      end
-      IssLoad: begin
-        if (load_fire && item_release_ib) begin
-          if (!last_ib) begin
-            if (!cfg.weights_resident && (ib_cmd_groups != '0)) begin
-              iss_state_d = IssWeightIb;
-            end
-          end else if (!batch_last) begin
-            iss_state_d = IssAlloc;
-          end else if (cur_q.last_tile && cur_q.last_pass) begin
-            iss_state_d = IssDone;
-          end else begin
-            iss_state_d = IssIdle;
-          end
-        end
-      end
-      IssDone: iss_state_d = IssDone;
-      default: iss_state_d = IssIdle;
-    endcase
-    if (seq_tiler_start_i) begin
-      iss_state_d = IssIdle;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iss_state_q <= IssIdle;
-    end else if (seq_tiler_clear_i) begin
-      iss_state_q <= IssIdle;
-    end else begin
-      iss_state_q <= iss_state_d;
-    end
-  end
-
-  assign tiler_seq_issued_o = (iss_state_q == IssDone);
-
-  // Issuer counters and addresses
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tile_slot_q <= 1'b0;
-      t0_q <= '0;
-      alloc_ctx_q <= 1'b0;
-      ctx_slot_q <= '0;
-      ib_q <= '0;
-      item_ctx_q <= 1'b0;
-      t_base_q <= '0;
-      region_q <= '0;
-      wcmd_pending_q <= '0;
-      mask_done_seen_q <= 1'b0;
-    end else if (seq_tiler_clear_i || seq_tiler_start_i) begin
-      tile_slot_q <= 1'b0;
-      t0_q <= '0;
-      alloc_ctx_q <= 1'b0;
-      ctx_slot_q <= '0;
-      ib_q <= '0;
-      item_ctx_q <= 1'b0;
-      t_base_q <= '0;
-      region_q <= '0;
-      wcmd_pending_q <= '0;
-      mask_done_seen_q <= 1'b0;
-    end else begin
-      // Tile start
-      if (tile_pop) begin
-        t0_q <= '0;
-        t_base_q <= cfg.in_base;
-        if (cfg.weights_resident && tile_q.first_tile) begin
-          wcmd_pending_q <= tile_q.group_exists;
-        end
-      end
-
-      // Masks
-      if (mask_fire) begin
-        mask_done_seen_q <= 1'b0;
-      end else if (mbuf_tiler_load_done_i) begin
-        mask_done_seen_q <= 1'b1;
-      end
-
-      if (alloc_fire) begin
-        ctx_slot_q[alloc_ctx_q] <= sched_tiler_alloc_slot_i;
-        alloc_ctx_q <= 1'b1;
-        if (!batch_pair || alloc_ctx_q) begin
-          wcmd_pending_q <= cfg.weights_resident ? '0 : ib_cmd_groups;
-        end
-      end
-
-      if (wcmd_fire) begin
-        wcmd_pending_q <= wcmd_pending_q & ~wcmd_onehot;
-      end
-
-      if (load_fire) begin
-        region_q[item_ctx_q] <= region_q[item_ctx_q] + cfg.in_ib_stride;
-        item_ctx_q <= !item_release_ib;
-        if (item_release_ib) begin
-          if (!last_ib) begin
-            ib_q <= ib_q + 1'b1;
-            wcmd_pending_q <= cfg.weights_resident ? '0 : ib_cmd_groups;
-          end else if (batch_last) begin
-            tile_slot_q <= !tile_slot_q;
-          end else begin
-            t0_q <= t0_q + TimestepWidth'(BatchContexts);
-          end
-        end
-      end
-
-      // Batch start, after the item update so that the new regions win
-      if (batch_start) begin
-        alloc_ctx_q <= 1'b0;
-        region_q[0] <= t_base_q;
-        region_q[1] <= t_base_q + cfg.in_t_stride;
-        t_base_q <= t_base_q + (cfg.in_t_stride << 1);
-        ib_q <= '0;
-        item_ctx_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tile_pop) begin
-      cur_q <= tile_q;
-    end
-  end
+  assign tile_pop = tile_valid_q && issuer_tiler_tile_ready_i;
+  assign tiler_issuer_tile_valid_o = tile_valid_q;
+  assign tiler_issuer_tile_o.tile_slot = 1'b0;
+  assign tiler_issuer_tile_o.tile_row_first = tile_q.row_first;
+  assign tiler_issuer_tile_o.tile_rows = tile_q.rows;
+  assign tiler_issuer_tile_o.group_exists = tile_q.group_exists;
+  assign tiler_issuer_tile_o.group_ob = tile_q.group_ob;
+  assign tiler_issuer_tile_o.group_entries = tile_q.group_entries;
+  assign tiler_issuer_tile_o.group_ordinal_base = tile_q.group_ordinal_base;
+  assign tiler_issuer_pass_o = tile_q.pass;
+  assign tiler_issuer_first_tile_o = tile_q.first_tile;
+  assign tiler_issuer_last_tile_o = tile_q.last_tile;
+  assign tiler_issuer_last_pass_o = tile_q.last_pass;
+  assign tiler_issuer_window_row_first_o = tile_q.window_row_first;
+  assign tiler_issuer_window_rows_o = tile_q.window_rows;
 
 endmodule
