@@ -44,8 +44,8 @@ the block, because a burst that was cut short is never completed. After
 reset the block sweeps its partial-sum memories to zero (64 cycles) and the
 binner sweeps its bitmaps (8,192 cycles). Neither sweep delays register
 access: APB transfers complete from the first cycle after reset, and a
-``START`` written in that cycle is accepted and begins its first data access
-once the sweep is over.
+``START`` written in that cycle is accepted at once. Descriptor and table
+reads may begin during the sweep; computation waits for its end.
 
 Ports
 -----
