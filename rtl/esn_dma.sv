@@ -12,7 +12,7 @@ module esn_dma
     output logic                             dma_seq_error_o,
     output logic                             dma_seq_error_write_o,
     output addr_t                            dma_seq_error_addr_o,
-    // Read clients (rd_client_e order); a client requests only with room for every beat
+    // Read clients in rd_client_e order, each asking only with room for every beat
     input  logic       [ NumReadClients-1:0] client_dma_read_req_valid_i,
     output logic       [ NumReadClients-1:0] dma_client_read_req_ready_o,
     input  dma_req_t   [ NumReadClients-1:0] client_dma_read_req_i,
@@ -135,7 +135,7 @@ module esn_dma
   assign m_axi_awsize_o = AxiSize16;
   assign m_axi_awburst_o = AxiBurstIncr;
 
-  // First error only; a read error wins when both arrive together
+  // Only the first error is reported, and a read error wins a tie
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_seen_q <= 1'b0;

@@ -314,7 +314,7 @@ module esn_dma_write
     end
   end
 
-  // W read from the buffer; at most three beats are read ahead into the output queue
+  // W read from the buffer, at most three beats ahead of the output queue
   assign w_read_s0 = w_committed_q != '0 &&
       (out_count_q + (OutWidth + 1)'(w_read_s1)) <= (OutWidth + 1)'(OutDepth - 2);
   assign w_beat_s0 = out_count_q != '0 && m_axi_wready_i;

@@ -526,7 +526,8 @@ module esn_sbuf_loader
     end
   end
 
-  // Malformed rows, one pulse each; directory and header failures can meet in one cycle
+  // One pulse per malformed row. Directory and header failures can meet in one cycle, so they
+  // are counted first.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       malformed_pending_q <= '0;
