@@ -139,7 +139,7 @@ module tb_accum;
       while (ones(32'(cols)) < 5) cols[pick(NumStreams)] = 1'b1;
     end else begin
       cols = '0;
-      for (int count = 1 + pick(3); count > 0; count--) cols[pick(NumStreams)] = 1'b1;
+      for (int count = 1 + pick(2) * pick(3); count > 0; count--) cols[pick(NumStreams)] = 1'b1;
     end
     return cols;
   endfunction
@@ -169,6 +169,7 @@ module tb_accum;
     ordinal_t    previous = ordinal_t'(pick(MaxTileEntries));
     int unsigned count;
     int unsigned style = pick(6);
+    int unsigned choice;
     int unsigned next;
 
     pair.weights = random_weights();
@@ -179,18 +180,23 @@ module tb_accum;
     if (null_pair) pair.weights.col_valid = '0;
 
     count = null_pair ? 0 : pick(45);
+    // Style 0 hits one row only, styles 1 and 2 ascend like a real pair, the rest mix repeats and jumps
     for (int index = 0; index < count; index++) begin
-      case (style == 0 ? 0 : pick(
-          10
-      ))
-        0, 1, 2, 3: ordinals.push_back(previous);
-        4:          ordinals.push_back(previous + ordinal_t'(4));
-        5:          ordinals.push_back(previous - ordinal_t'(4));
-        6:          ordinals.push_back(previous + ordinal_t'(1));
-        default:    ordinals.push_back(ordinal_t'(pick(MaxTileEntries)));
-      endcase
+      if (style == 1 || style == 2) begin
+        ordinals.push_back(previous + ordinal_t'(1 + pick(3)));
+        cols.push_back(random_cols(pick(12) == 0));
+      end else begin
+        choice = style == 0 ? 0 : pick(10);
+        case (choice)
+          0, 1, 2, 3: ordinals.push_back(previous);
+          4:          ordinals.push_back(previous + ordinal_t'(4));
+          5:          ordinals.push_back(previous - ordinal_t'(4));
+          6:          ordinals.push_back(previous + ordinal_t'(1));
+          default:    ordinals.push_back(ordinal_t'(pick(MaxTileEntries)));
+        endcase
+        cols.push_back(random_cols(pick(4) == 0));
+      end
       previous = ordinals[$];
-      cols.push_back(random_cols(pick(4) == 0));
     end
 
     // Pack into bundles of one to three events in random positions
@@ -468,7 +474,7 @@ module tb_accum;
         tile_loading[slot] = 1'b0;
         loaded[slot] = 1'b1;
         refreshes = 0;
-      end else if (loaded == '1 && refreshes < 2 && pick(500) == 0) begin
+      end else if (loaded == '1 && refreshes < 4 && pick(200) == 0) begin
         slot = pick(NumTileSlots);
         refresh_masks(slot);
         refreshes++;
@@ -595,7 +601,7 @@ module tb_accum;
   // Main sequence
   initial begin : main_sequence
     int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int ctx_slot = 0; ctx_slot < NumContexts; ctx_slot++) begin
       for (int ordinal = 0; ordinal < MaxTileEntries; ordinal++) begin
@@ -675,8 +681,8 @@ module tb_accum;
       $display("ERROR: %0d sweeps seen, expected 2", sweeps_seen);
     end
     if (errors == 0) begin
-      $display("PASS tb_accum: %0d jobs, %0d commit reads, %0d adds, %0d cycles", jobs.size() + 2,
-               commits_checked, adds_seen, cycle);
+      $display("PASS tb_accum: seed %0d, %0d jobs, %0d commit reads, %0d adds, %0d cycles", seed,
+               jobs.size() + 2, commits_checked, adds_seen, cycle);
       $finish;
     end else begin
       $display("FAIL tb_accum: %0d errors", errors);

@@ -228,7 +228,7 @@ module tb_mask_filter;
   initial begin
     int unsigned seed;
     int unsigned positions[$];
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     void'($urandom(seed));
 
     repeat (3) @(negedge clk);
@@ -284,8 +284,9 @@ module tb_mask_filter;
     drain();
 
     if (errors == 0 && hits > 1000 && misses > 1000) begin
-      $display("PASS tb_mask_filter: %0d hits, %0d misses, %0d output bundles, %0d cycles", hits,
-               misses, outputs, cycle);
+      $display(
+          "PASS tb_mask_filter: seed %0d, %0d hits, %0d misses, %0d output bundles, %0d cycles",
+          seed, hits, misses, outputs, cycle);
       $finish;
     end else begin
       $display("FAIL tb_mask_filter: %0d errors, %0d hits, %0d misses", errors, hits, misses);

@@ -257,7 +257,7 @@ module tb_mbuf;
     int unsigned seed;
     longint      start;
     longint      slowest = 0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     void'($urandom(seed));
     make_layer();
     repeat (3) @(negedge clk);
@@ -274,8 +274,9 @@ module tb_mbuf;
     repeat (10) @(negedge clk);
 
     if (errors == 0 && loads_cut != 0 && loads_done == Loads - loads_cut && entries_seen > 10_000) begin
-      $display("PASS tb_mbuf: %0d loads, %0d entries, %0d beats outstanding at most, %0d cycles",
-               loads_done, entries_seen, max_outstanding, cycle);
+      $display(
+          "PASS tb_mbuf: seed %0d, %0d loads, %0d entries, %0d beats outstanding at most, %0d cycles",
+          seed, loads_done, entries_seen, max_outstanding, cycle);
       $finish;
     end else begin
       $display("FAIL tb_mbuf: %0d errors, %0d loads done, %0d entries", errors, loads_done,
