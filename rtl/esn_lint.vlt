@@ -53,3 +53,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_mbuf.sv" -match "*seq_mbuf_load_i*"
 lint_off -rule SYNCASYNCNET -file "*/esn_sync_reset.sv"
 // The context valid bits are part of the scheduler's table; the units read only the table
 lint_off -rule UNUSEDSIGNAL -file "*/esn_core.sv" -match "*sched_all_ctx_valid*"
+// The group index of the weight fetcher only names its DMA client
+lint_off -rule UNUSEDPARAM -file "*/esn_wfetch.sv" -match "*GroupIndex*"
+// The weight fetcher reads only the block geometry and the weight base of the layer
+lint_off -rule UNUSEDSIGNAL -file "*/esn_wfetch.sv" -match "*seq_all_cfg_i*"

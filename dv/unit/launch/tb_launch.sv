@@ -49,6 +49,8 @@ module tb_launch;
       .launch_regs_events_o       (events)
   );
 
+  esn_bind u_bind ();
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 

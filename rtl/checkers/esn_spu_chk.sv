@@ -1,0 +1,124 @@
+// Checks on the SPU event path between the launch and the accumulator
+module esn_spu_chk
+  import esn_pkg::*;
+(
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     core_all_clear_i,
+    // Launch to im2col
+    input logic                                     launch_im2col_valid,
+    input logic                                     im2col_launch_ready,
+    input logic                                     launch_im2col_pair_end,
+    input logic [                   IssueWidth-1:0] im2col_event_valid_s1,
+    input logic                                     launch_fetch_tag_pop,
+    // Skid stage to the mask filter
+    input logic                                     bundle_push,
+    input logic                                     bundle_valid_q,
+    input logic                                     spare_valid_q,
+    input logic [                   IssueWidth-1:0] bundle_event_valid,
+    input logic                                     bundle_pair_end,
+    input logic [                   IssueWidth-1:0] spare_event_valid,
+    input logic                                     spare_pair_end,
+    input logic                                     filter_im2col_ready,
+    input logic [$bits(out_event_t)*IssueWidth-1:0] bundle_events,
+    input logic [            $bits(pair_tag_t)-1:0] bundle_tag,
+    // Mask filter to accumulator
+    input logic                                     filter_accum_valid,
+    input logic                                     accum_filter_ready,
+    input logic                                     filter_accum_pair_end
+);
+
+  // Enough for every pair that fits between the launch and the accumulator
+  localparam int unsigned CountWidth = 16;
+  localparam int unsigned MaxPairsInFlight = 64;
+
+  logic filter_accept;
+  assign filter_accept = bundle_valid_q && filter_im2col_ready;
+
+  // Skid stage handshake
+  skid_never_overflows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bundle_push |-> !spare_valid_q)
+  else $error("bundle pushed into a full skid stage");
+
+  skid_spare_needs_bundle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q |-> bundle_valid_q)
+  else $error("spare bundle held without a bundle in front");
+
+  filter_input_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      bundle_valid_q && !filter_im2col_ready |=> bundle_valid_q
+      && $stable(
+      bundle_event_valid
+  ) && $stable(
+      bundle_events
+  ) && $stable(
+      bundle_pair_end
+  ) && $stable(
+      bundle_tag
+  ))
+  else $error("mask filter input changed while stalled");
+
+  bundle_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bundle_valid_q |-> bundle_event_valid != '0 || bundle_pair_end)
+  else $error("empty bundle offered to the mask filter");
+
+  // Events kept by im2col are neither lost nor duplicated in the skid stage
+  logic [CountWidth-1:0] events_in_q;
+  logic [CountWidth-1:0] events_out_q;
+  logic [CountWidth-1:0] events_held;
+  logic [CountWidth-1:0] pair_ends_launched_q;
+  logic [CountWidth-1:0] pair_ends_delivered_q;
+
+  assign events_held = (bundle_valid_q ? CountWidth'($countones(
+      bundle_event_valid
+  )) : '0) + (spare_valid_q ? CountWidth'($countones(
+      spare_event_valid
+  )) : '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      events_in_q <= '0;
+      events_out_q <= '0;
+      pair_ends_launched_q <= '0;
+      pair_ends_delivered_q <= '0;
+    end else if (core_all_clear_i) begin
+      events_in_q <= '0;
+      events_out_q <= '0;
+      pair_ends_launched_q <= '0;
+      pair_ends_delivered_q <= '0;
+    end else begin
+      if (bundle_push) events_in_q <= events_in_q + CountWidth'($countones(im2col_event_valid_s1));
+      if (filter_accept) events_out_q <= events_out_q + CountWidth'($countones(bundle_event_valid));
+      if (launch_fetch_tag_pop) pair_ends_launched_q <= pair_ends_launched_q + 1'b1;
+      if (filter_accum_valid && accum_filter_ready && filter_accum_pair_end) begin
+        pair_ends_delivered_q <= pair_ends_delivered_q + 1'b1;
+      end
+    end
+  end
+
+  skid_conserves_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      events_in_q - events_out_q == events_held)
+  else
+    $error(
+        "skid stage holds %0d events, counters say %0d", events_held, events_in_q - events_out_q
+    );
+
+  // Pair ends reach the accumulator once each and in bounded time
+  pair_end_not_duplicated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      CountWidth'(pair_ends_launched_q - pair_ends_delivered_q) <= CountWidth'(MaxPairsInFlight))
+  else $error("%0d pair ends launched, %0d delivered", pair_ends_launched_q, pair_ends_delivered_q);
+
+  launch_pair_end_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_im2col_valid && im2col_launch_ready && launch_im2col_pair_end |-> bundle_push)
+  else $error("pair end dropped between the launch and the skid stage");
+
+  spare_pair_end_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spare_valid_q |-> spare_event_valid != '0 || spare_pair_end)
+  else $error("empty bundle held in the skid stage");
+
+endmodule
