@@ -1,9 +1,8 @@
-// Accumulator of one SPU. Events from the mask filter wait in a short queue, and each cycle we
-// issue a bundle of up to three of them with at most four active columns in total and one event
-// per psum sub-bank. Every sub-bank has its own read-modify-write lane: lane masks are read at
-// issue, psums one cycle later, then the weight adder tree and a saturating accumulate each take
-// a stage before the write. Writes still in flight are forwarded, so repeated hits on one row
-// accumulate exactly.
+// Events from the mask filter wait in a short queue, and each cycle we issue a bundle of up to
+// three of them with at most four active columns and one event per psum sub-bank. Each sub-bank
+// has its own read-modify-write lane, in which lane masks are read at issue, psums one cycle
+// later, and the weight adder tree and the saturating accumulate take one stage each before the
+// write. Writes still in flight are forwarded, so repeated hits on one row accumulate exactly.
 module esn_accum
   import esn_pkg::*;
 (
@@ -370,8 +369,8 @@ module esn_accum
         end
         if (queue_q[position].has_event && beat_cols != '0) begin
           s0_way_valid[head_sub_bank[position]] = 1'b1;
-          s0_way_row[head_sub_bank[position]]   = queue_q[position].ordinal[OrdinalWidth-1:SubBankWidth];
-          s0_way_cols[head_sub_bank[position]] = beat_cols;
+          s0_way_row[head_sub_bank[position]]   = row_t'(queue_q[position].ordinal >> SubBankWidth);
+          s0_way_cols[head_sub_bank[position]]  = beat_cols;
         end
       end
     end
@@ -563,10 +562,9 @@ module esn_accum
     end
   end
 
-  // The RAM read of stage 1 misses writes that land in the next three cycles, so we pick the
-  // youngest of those per lane here and register the choice: 1 takes stage 4, 2 stage 5, 3
-  // stage 6 and 0 the RAM. Comparing against stages 3 to 5 now is the same as comparing
-  // against stages 4 to 6 next cycle, because the pipeline never stalls.
+  // A stage 1 read misses the writes of the next three cycles, so we choose the youngest of them
+  // per lane one stage early and register the choice. The pipeline never stalls, so stages 3 to
+  // 5 now are stages 4 to 6 when the choice is used.
   logic [PsumSubBanks-1:0][NumLanes-1:0][1:0] s2_forward;
 
   always_comb begin

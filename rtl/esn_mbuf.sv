@@ -331,7 +331,7 @@ module esn_mbuf
                         && ring_count_q[group] != '0;
     end
 
-    // Fixed priority is enough here: a group needs a beat at most every fourth cycle
+    // Fixed priority is enough here, because a group needs a beat at most every fourth cycle
     ring_read = 1'b0;
     ring_read_group = '0;
     for (int group = NumGroups - 1; group >= 0; group--) begin

@@ -1,7 +1,7 @@
-// Partial-sum storage of one SPU: four context banks of four sub-bank RAMs each. Every RAM has
-// one read and one write port, shared by the accumulate pipeline, the commit port and the zero
-// sweep. The scheduler keeps commit and accumulate on different banks, and the sweep runs while
-// neither is active, so the port steering below never has to arbitrate a real conflict.
+// Partial-sum storage of one SPU, with four context banks of four sub-bank RAMs each. Every RAM
+// has one read and one write port, shared by the accumulate pipeline, the commit port and the
+// zero sweep. The scheduler keeps commit and accumulate on different banks, and the sweep runs
+// while neither is active, so the port steering below never has to arbitrate a real conflict.
 module esn_psum_bank
   import esn_pkg::*;
 #(

@@ -180,7 +180,7 @@ module tb_accum;
     if (null_pair) pair.weights.col_valid = '0;
 
     count = null_pair ? 0 : pick(45);
-    // Style 0 hits one row only, styles 1 and 2 ascend like a real pair, the rest mix repeats and jumps
+    // Style 0 hits one row, styles 1 and 2 ascend like a real pair, others mix repeats and jumps
     for (int index = 0; index < count; index++) begin
       if (style == 1 || style == 2) begin
         ordinals.push_back(previous + ordinal_t'(1 + pick(3)));

@@ -273,9 +273,10 @@ module tb_mbuf;
     end
     repeat (10) @(negedge clk);
 
-    if (errors == 0 && loads_cut != 0 && loads_done == Loads - loads_cut && entries_seen > 10_000) begin
+    if (errors == 0 && loads_cut != 0 && loads_done == Loads - loads_cut
+        && entries_seen > 10_000) begin
       $display(
-          "PASS tb_mbuf: seed %0d, %0d loads, %0d entries, %0d beats outstanding at most, %0d cycles",
+          "PASS tb_mbuf: seed %0d, %0d loads, %0d entries, peak %0d beats in flight, %0d cycles",
           seed, loads_done, entries_seen, max_outstanding, cycle);
       $finish;
     end else begin
