@@ -371,8 +371,9 @@ Every stopping error sets ``ERR_CODE``, ``ERR_ADDR`` (descriptor address for
 codes 1 to 4, the burst address for 5 and 6, zero for 7), ``IRQ_STATUS.ERROR``
 (or ``IRQ_STATUS.ABORTED`` for code 7) and returns the block to idle. The
 flush stops issuing new AR and AW, completes every burst already issued (read
-data is accepted and dropped, buffered write data is sent), then clears all
-control state. ``STATUS.BUSY`` stays high until the flush is complete.
+data is accepted and dropped, and the data of every write burst whose AW was
+issued is sent), then clears all control state. Write data not yet announced
+by an AW is dropped. ``STATUS.BUSY`` stays high until the flush is complete.
 Memory written by the stopped layer is undefined. A later ``START`` runs
 normally.
 

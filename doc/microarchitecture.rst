@@ -111,9 +111,11 @@ whole window before it requests any packet.
 
 Each SPU reads items from its own pointer into a 16-entry item queue and
 acknowledges each once it no longer reads the window. A window and its ring
-space are freed when all eight SPUs have acknowledged it. SPU reads have
-priority over loader writes on a bank and are granted by round robin; read
-data returns ``SbufReadLatency`` (2) cycles after the request is accepted.
+space are freed when all eight SPUs have acknowledged it. SPU reads are
+granted by round robin and normally win over loader writes on a bank. Each
+bank has a two-entry write queue, and when it is full the loader write wins,
+because the DMA cannot hold read data back. Read data returns
+``SbufReadLatency`` (2) cycles after the request is accepted.
 
 SPU pipeline
 ------------
