@@ -15,16 +15,24 @@ module esn_ram_1r1w #(
     input  logic [    Width-1:0] wdata_i
 );
 
-  logic [Slices-1:0][SliceWidth-1:0] mem_q[Depth];
+  logic [Width-1:0] mem_q[Depth];
+  logic [Width-1:0] write_mask;
+  logic [Width-1:0] read_mask;
+
+  // Slice enables as bit masks, so the model is one word update per port
+  always_comb begin
+    for (int slice = 0; slice < Slices; slice++) begin
+      write_mask[slice*SliceWidth+:SliceWidth] = {SliceWidth{we_i[slice]}};
+      read_mask[slice*SliceWidth+:SliceWidth]  = {SliceWidth{re_i[slice]}};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    for (int slice = 0; slice < Slices; slice++) begin
-      if (we_i[slice]) begin
-        mem_q[waddr_i][slice] <= wdata_i[slice*SliceWidth+:SliceWidth];
-      end
-      if (re_i[slice]) begin
-        rdata_o[slice*SliceWidth+:SliceWidth] <= mem_q[raddr_i][slice];
-      end
+    if (we_i != '0) begin
+      mem_q[waddr_i] <= (mem_q[waddr_i] & ~write_mask) | (wdata_i & write_mask);
+    end
+    if (re_i != '0) begin
+      rdata_o <= (rdata_o & ~read_mask) | (mem_q[raddr_i] & read_mask);
     end
   end
 
