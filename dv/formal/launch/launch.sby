@@ -1,0 +1,23 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 3
+bmc: mode bmc
+bmc: depth 6
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+prove: read_slang --unroll-limit 100000 --top esn_launch_formal -G FreeHeads=1 esn_pkg.sv esn_launch.sv esn_launch_formal.sv
+bmc: read_slang --unroll-limit 100000 --top esn_launch_formal -G FreeHeads=0 esn_pkg.sv esn_launch.sv esn_launch_formal.sv
+prep -top esn_launch_formal
+
+[files]
+../../../rtl/esn_pkg.sv
+../../../rtl/esn_launch.sv
+esn_launch_formal.sv

@@ -1,0 +1,22 @@
+rtl/esn_pkg.sv
+rtl/esn_ram_1p.sv
+rtl/esn_ram_1r1w.sv
+rtl/esn_widx_decoder.sv
+rtl/esn_gap_decoder.sv
+rtl/esn_wbuf.sv
+rtl/esn_fetch.sv
+rtl/esn_launch.sv
+rtl/esn_im2col.sv
+rtl/esn_mask_filter.sv
+rtl/esn_psum_bank.sv
+rtl/esn_accum.sv
+rtl/esn_spu.sv
+rtl/esn_wfetch.sv
+rtl/checkers/esn_ram_1r1w_chk.sv
+rtl/checkers/esn_fetch_chk.sv
+rtl/checkers/esn_gap_decoder_chk.sv
+rtl/checkers/esn_mask_filter_chk.sv
+rtl/checkers/esn_accum_chk.sv
+rtl/checkers/esn_launch_chk.sv
+rtl/checkers/esn_spu_chk.sv
+rtl/checkers/esn_bind.sv
