@@ -130,9 +130,10 @@ module esn_dma_chk
     end
   end
 
-  // Reset levels
+  // Reset levels, from the second edge in reset: a flop that powers up without a reset edge is
+  // only reset by the first clock edge in simulation
   reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |->
+  assert property (@(posedge clk_i) !rst_ni && !$past(rst_ni) |->
                    !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_rready_o &&
                    !m_axi_bready_o)
   else $error("AXI handshake active in reset");
