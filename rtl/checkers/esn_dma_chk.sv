@@ -130,10 +130,16 @@ module esn_dma_chk
     end
   end
 
-  // Reset levels, from the second edge in reset: a flop that powers up without a reset edge is
-  // only reset by the first clock edge in simulation
+  // Reset levels. Simulation starts from random flop contents, and a flop whose synchronized
+  // reset powers up low sees no reset edge, so it clears only on the first clock edge.
+  bit first_edge_seen;
+
+  initial first_edge_seen = 1'b0;
+
+  always @(posedge clk_i) first_edge_seen <= 1'b1;
+
   reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni && !$past(rst_ni) |->
+  assert property (@(posedge clk_i) first_edge_seen && !rst_ni |->
                    !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_rready_o &&
                    !m_axi_bready_o)
   else $error("AXI handshake active in reset");
