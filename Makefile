@@ -3,23 +3,20 @@
 SHELL := /bin/bash
 BUILD ?= build
 SEED ?= 1
+JOBS ?= 2
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
 RTL_MEM := $(shell sed -e 's/\#.*//' rtl/esn_mem.f)
-CHECKERS := $(wildcard rtl/checkers/*.sv)
 
-VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl -Iinclude
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit testbenches: dv/unit/<name>/tb_<name>.sv with a files.f beside it
 UNITS := $(notdir $(wildcard dv/unit/*))
-# Tests that are known to fail; they run and are reported but do not fail the suite
-KNOWN_FAIL :=
-
 .PHONY: all lint elab test unit clean
 
 # Reference model and top-level testbench rules
@@ -44,9 +41,14 @@ unit-%:
 
 unit: $(addprefix unit-,$(UNITS))
 
+# Unit tests, the model's own checks and the top-level list; every part runs even if one fails
 test:
-	@$(MAKE) --no-print-directory -k unit 2>&1 | tee $(BUILD)/test.log; \
-	  status=$${PIPESTATUS[0]}; exit $$status
+	@mkdir -p $(BUILD)
+	@status=0; \
+	  $(MAKE) --no-print-directory -k unit || status=1; \
+	  $(MAKE) --no-print-directory model-check || status=1; \
+	  $(MAKE) --no-print-directory test-top || status=1; \
+	  exit $$status
 
 clean:
 	rm -rf $(BUILD)
