@@ -316,6 +316,7 @@ module esn_gap_encoder
       .rst_ni                       (rst_ni),
       .core_all_clear_i             (core_all_clear_i),
       .directory_beats_i            (6'((seq_all_cfg_i.out_height + 8'd3) >> 2)),
+      .out_height_i                 (seq_all_cfg_i.out_height),
       .row_writer_valid_i           (row_count_q != '0),
       .row_writer_region_i          (row_head.region),
       .row_writer_row_i             (row_head.row),

@@ -14,6 +14,7 @@ module esn_gap_writer
     input  logic                                                 rst_ni,
     input  logic                                                 core_all_clear_i,
     input  logic       [                    5:0]                 directory_beats_i,
+    input  logic       [          SizeWidth-1:0]                 out_height_i,
     // Rows in output order
     input  logic                                                 row_writer_valid_i,
     input  addr_t                                                row_writer_region_i,
@@ -252,12 +253,25 @@ module esn_gap_writer
   beat_t directory_data;
   strb_t directory_strb;
 
+  // Entries past the map's last row are written as zero, once, with the beat that holds that row
   always_comb begin
+    logic [SizeWidth-1:0] beat_row;
+    logic holds_last_row;
+    beat_row = (SizeWidth'(directory_first_q) + SizeWidth'(directory_beat_q)) << 2;
+    holds_last_row = 1'b0;
+    for (int entry = 0; entry < EntriesPerBeat; entry++) begin
+      if ((beat_row | SizeWidth'(entry)) == out_height_i - 8'd1 &&
+          directory_valid_q[DirectoryIndexWidth'(directory_beat_q * EntriesPerBeat + entry)]) begin
+        holds_last_row = 1'b1;
+      end
+    end
     for (int entry = 0; entry < EntriesPerBeat; entry++) begin
       logic [DirectoryIndexWidth-1:0] index;
+      logic past_end;
       index = DirectoryIndexWidth'(directory_beat_q * EntriesPerBeat + entry);
-      directory_data[entry*32+:32] = directory_q[index];
-      directory_strb[entry*4+:4] = {4{directory_valid_q[index]}};
+      past_end = holds_last_row && (beat_row | SizeWidth'(entry)) >= out_height_i;
+      directory_data[entry*32+:32] = past_end ? '0 : directory_q[index];
+      directory_strb[entry*4+:4] = {4{directory_valid_q[index] || past_end}};
     end
   end
 

@@ -371,6 +371,15 @@ module tb_encoder;
         int offset;
         region = region_base(t, pass);
         offset = directory_beats;
+        // Entries past the last row in the last directory beat must be written as zero
+        for (int index = 4 * directory_beats - 1; index >= height; index--) begin
+          for (int b = 0; b < 4; b++) begin
+            if (!memory.exists(region + 4 * index + b) || read_byte(region + 4 * index + b) != 8'h00)
+              fail($sformatf("layer %0d t %0d pass %0d: directory padding entry %0d not zero",
+                             layer, t, pass, index));
+            covered[region+4*index+b] = 1;
+          end
+        end
         for (int row = 0; row < height; row++) begin
           logic [31:0] entry;
           int length;
