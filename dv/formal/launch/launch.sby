@@ -1,20 +1,20 @@
 [tasks]
 prove
-bmc
+order
 
 [options]
 prove: mode prove
 prove: depth 3
-bmc: mode bmc
-bmc: depth 6
+order: mode prove
+order: depth 3
 
 [engines]
 prove: abc pdr
-bmc: abc bmc3
+order: abc pdr
 
 [script]
 prove: read_slang --unroll-limit 100000 --top esn_launch_formal -G FreeHeads=1 esn_pkg.sv esn_launch.sv esn_launch_formal.sv
-bmc: read_slang --unroll-limit 100000 --top esn_launch_formal -G FreeHeads=0 esn_pkg.sv esn_launch.sv esn_launch_formal.sv
+order: read_slang --unroll-limit 100000 --top esn_launch_formal -G FreeHeads=0 esn_pkg.sv esn_launch.sv esn_launch_formal.sv
 prep -top esn_launch_formal
 
 [files]
