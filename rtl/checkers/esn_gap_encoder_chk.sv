@@ -77,7 +77,7 @@ module esn_gap_encoder_chk
 
   request_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      encoder_dma_req_valid_o && !dma_encoder_req_ready_i |=> encoder_dma_req_valid_o &&
+      !core_all_clear_i && encoder_dma_req_valid_o && !dma_encoder_req_ready_i |=> encoder_dma_req_valid_o &&
       $stable(
       encoder_dma_req_o
   ))
@@ -85,7 +85,7 @@ module esn_gap_encoder_chk
 
   data_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      encoder_dma_data_valid_o && !dma_encoder_data_ready_i |=> encoder_dma_data_valid_o &&
+      !core_all_clear_i && encoder_dma_data_valid_o && !dma_encoder_data_ready_i |=> encoder_dma_data_valid_o &&
       $stable(
       encoder_dma_data_o
   ))

@@ -11,9 +11,16 @@ module esn_ram_1r1w_chk #(
     input logic [AddrWidth-1:0] waddr_i
 );
 
+  // Simulation starts from random flop contents, which the first clock edge clears
+  bit first_edge_seen;
+
+  initial first_edge_seen = 1'b0;
+
+  always @(posedge clk_i) first_edge_seen <= 1'b1;
+
   // A macro does not define read data when both ports meet on one address
   no_same_address_collision :
-  assert property (@(posedge clk_i) !((re_i & we_i) != '0 && raddr_i == waddr_i))
+  assert property (@(posedge clk_i) first_edge_seen |-> !((re_i & we_i) != '0 && raddr_i == waddr_i))
   else $error("read and write of address %0d in one cycle", raddr_i);
 
 endmodule
