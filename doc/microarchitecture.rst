@@ -89,7 +89,9 @@ The weight fetcher reads a command's blocks in 16-beat bursts, steers block
 ``j`` to SPU ``j mod 2`` and writes its nine beats into slot ``(j >> 1) mod
 64``. It requests a burst only when every slot that the burst writes is free.
 A slot becomes valid in the SPU when its beat 8 is written and free when the
-SPU releases it. At most 12 weight reads are outstanding.
+SPU releases it. The fetcher also keeps its own filling bit per slot, because
+a slot still shows free in the SPU while an earlier request's block for it is
+in flight. At most 12 weight reads are outstanding.
 
 An SPU whose group has no entries in the context's tile
 (``group_entries[g] == 0``) or does not exist runs no pairs for that item.
@@ -131,6 +133,12 @@ map. For each fed row it reads the row table entry and the packet header
 from the ring, computes the bit offset and codeword count of each selected
 channel, and fetches the packet beats that the decoders need, one ring read
 per cycle. A beat that several decoders need is read once.
+
+Each row's data beats are read once and broadcast to every decoder that has
+room for the whole row. A decoder without room takes the row as private and
+reads its beats itself later, so a full decoder never stops the others. The
+fetch unit works on one item at a time and acknowledges it before it takes
+the next.
 
 Each of the eight gap decoders turns its channel's codewords into positions
 ``{row = r, col = x}``, several codewords per cycle, and keeps them in a FIFO
