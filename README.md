@@ -1,0 +1,91 @@
+# Espanola-SNN
+
+Espanola-SNN is a sparse spiking-convolution engine for the logic die of a
+stacked event-based vision sensor. It runs one convolutional spiking layer at a
+time from DRAM to DRAM: 512 synaptic accumulate lanes (four output-channel
+groups of two SPUs, 16 lanes each, up to four weights per lane per cycle),
+gap-coded spike streams, neuron-mask gating of partial sums and four timestep
+contexts in flight. The dataflow follows "SparseForge: Beyond Spike Sparsity
+toward Hardware-Exploitable Neuron Pruning for Efficient SNN Acceleration"
+(Sections IV and V).
+
+```
+            APB                                   AXI4 master (128-bit)
+             |                                             |
+   +---------v---------------------------------------------v-----------+
+   | esn_regs    esn_seq --- esn_sched            esn_dma (16 reads)   |
+   |               |  descriptors, tiles, batches    |                 |
+   |               v                                 v                 |
+   |   esn_mbuf (masks)   esn_sbuf (2,560-beat ring)   esn_wfetch x4   |
+   |        |                   |                         |            |
+   |   +----v-------------------v-------------------------v--------+   |
+   |   | esn_group x4                                             |   |
+   |   |  esn_spu x2: fetch -> 8 gap decoders -> launch (3/cycle)  |   |
+   |   |              -> im2col x3 -> mask filter -> accumulator   |   |
+   |   |              (4 context banks x 4 sub-banks of psums)     |   |
+   |   |  esn_commit (SPU 0 + SPU 1) -> esn_neuron -> encoder      |   |
+   |   +-----------------------------------------------------------+   |
+   +-------------------------------------------------------------------+
+```
+
+## Features
+
+- Layer chains from descriptors in DRAM, each layer reading the previous
+  layer's output regions.
+- Per-layer shapes at run time: maps up to 128 x 128, 1 to 512 input and
+  output channels, kernels 1, 3, 5 and 7, stride 1 or 2, zero padding, 1 to 32
+  timesteps, input and output codeword widths of 3 to 8 bits.
+- 2:4 sparse int8 weights, resident per output pass when they fit and
+  streamed per batch of two timesteps otherwise.
+- Gap-coded row packets with EXT chains of any length, checked row
+  directories and headers (a failing row is loaded empty and counted).
+- Aligned 8-way merge issuing up to three events per cycle per SPU, implicit
+  im2col, per-SPU mask index with three lookups per cycle, bundled
+  read-modify-write accumulation with forwarding, 24-bit saturating psums.
+- Decoupled contexts with strict per-group commit order, LIF with 8-bit leak,
+  reset to zero or by subtraction, final membranes and class spike counts
+  written on request.
+- Descriptor checks, AXI error and abort handling through one flush, and
+  performance counters over APB.
+
+The register map, memory formats and error behaviour are in
+`doc/interface.rst`, the design in `doc/microarchitecture.rst`, the review
+findings in `doc/design_review.rst` and the test plan in `doc/test_plan.rst`.
+Software uses `include/esn_regs.h`.
+
+## Building and testing
+
+The test command is
+
+    make lint elab test
+
+`.ci/run` installs what is missing and runs it. `make test` runs every unit
+testbench (`make unit-<name>`), the reference model's own checks
+(`make model-check`, including the NumPy cross-check) and the top-level list
+(`make test-top`); `make test-top-long` holds the longer runs. Simulation is
+Verilator 5.052 with assertions on and random initial flop and RAM contents;
+lint is Verilator `-Wall` and slang, and `make elab` reads the design in Yosys
+and checks for latches, logic loops and bad drivers. `JOBS` sets the build
+parallelism.
+
+## Measured results
+
+| Figure | Requirement | Measured | Measured by |
+|---|---|---|---|
+| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 26.8% (26,153 cycles, 3,591,998 adds) | `make test-top`, test `perf_target` |
+| Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.84 | `make test-top`, test `perf_skew` |
+| Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
+
+Synthesis, timing and layout (`make synth`, `make pnr`) have not been run on
+the design yet. `syn/` holds the ASAP7 configuration and constraints.
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| Target-layer throughput is 26.8% of peak against 35% | Measured once; the losses outside the merge (window loads at 250-cycle latency, one window item in flight per SPU, pair changes) have not been worked on yet. `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
+| `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
+| No coverage, formal or mutant targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
+| Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
+| `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
+| Performance at 99% sparsity is read-bound in the fetch unit | About 0.75 S-Buffer reads per cycle per SPU; the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
