@@ -166,18 +166,18 @@ module esn_axi_chk #(
 
   // Ports refuse transfers until the block leaves reset on the second edge after rst_ni rises
   int unsigned edges_since_reset;
-  bit first_edge_seen = 1'b0;
+  bit first_edge = 1'b1;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) edges_since_reset <= 0;
     else if (edges_since_reset < 2) edges_since_reset <= edges_since_reset + 1;
   end
 
-  // A synchronized reset that starts at zero from random initial state makes no edge at
-  // power-on, so flops behind it clear only on the first clock edge. That edge is skipped.
+  // A synchronizer flop that starts from a random zero makes no reset edge at power-on, and the
+  // flops behind it clear only on the first clock edge. That edge is not checked.
   always @(posedge clk_i) begin
-    first_edge_seen <= 1'b1;
-    if (first_edge_seen && (!rst_ni || edges_since_reset < 2)) begin
+    first_edge <= 1'b0;
+    if (!first_edge && (!rst_ni || edges_since_reset < 2)) begin
       if (arvalid || awvalid || wvalid || rready || bready || apb_pready || irq)
         tb_error($sformatf(
                  {

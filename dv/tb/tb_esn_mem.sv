@@ -17,14 +17,11 @@ module tb_esn_mem;
   localparam real SpuUtilizationRequired = 0.6;
 
   // Clock, reset and cycle count
-  logic clk_i;
-  logic rst_ni;
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
   longint unsigned cycle = 0;
 
-  initial begin
-    clk_i = 1'b0;
-    forever #(ClockHalfPeriod) clk_i = ~clk_i;
-  end
+  initial forever #(ClockHalfPeriod) clk_i = ~clk_i;
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
@@ -535,10 +532,10 @@ module tb_esn_mem;
     utilization = spu_busy / (SpuCount * busy_cycles);
     events_per_spu_cycle = events / (SpuCount * busy_cycles);
 
-    $display({"PERF %s: ADDS/(512*CYCLES) %.3f, SPU utilization %.3f, ",
-              "events per cycle per SPU %.3f, events per busy SPU cycle %.3f (make tb-%s)"},
-               test_name, adds_per_peak, utilization, events_per_spu_cycle,
-               spu_busy == 0.0 ? 0.0 : events / spu_busy, test_name);
+    $display(
+        "PERF %s: ADDS/(512*CYCLES) %.3f, SPU utilization %.3f, events per cycle per SPU %.3f, events per busy SPU cycle %.3f (make tb-%s)",
+        test_name, adds_per_peak, utilization, events_per_spu_cycle,
+        spu_busy == 0.0 ? 0.0 : events / spu_busy, test_name);
 
     case (perf_kind)
       "adds": begin
@@ -713,8 +710,9 @@ module tb_esn_mem;
     wait_for_traffic("abort");
     reg_write(RegCtrl, abort_both ? (CtrlStart | CtrlAbort) : CtrlAbort);
     wait_chain_end(1'b1);
-    $display("[%0d] idle %0d cycles after START, FLUSHING %s", cycle, end_cycle - start_cycle,
-             flushing_seen ? "seen" : "not seen");
+    if (flushing_seen)
+      $display("[%0d] idle %0d cycles after START, FLUSHING seen", cycle, end_cycle - start_cycle);
+    else $display("[%0d] idle %0d cycles after START", cycle, end_cycle - start_cycle);
 
     if (!u_memory.idle()) tb_error("AXI bursts still in flight after the abort");
     reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after abort");
@@ -790,8 +788,6 @@ module tb_esn_mem;
   endfunction
 
   initial begin
-    // Reset falls after time zero so that every asynchronous reset sees an edge
-    rst_ni = 1'b1;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
@@ -822,7 +818,7 @@ module tb_esn_mem;
              test_name, test_kind, seed, u_memory.read_latency, u_memory.write_latency,
              u_memory.backpressure);
 
-    // Power-on reset
+    // Power-on reset, falling after time zero so that it makes an edge
     #1ps rst_ni = 1'b0;
     repeat (ResetCycles) @(posedge clk_i);
     @(negedge clk_i);
