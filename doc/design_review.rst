@@ -24,8 +24,8 @@ that was made and the test or run that covers it. A covering test marked
      - high
      - The neuron unit holds a row whose ordinal is still between read and
        write. Forwarding was rejected because it does not close at 533 MHz.
-     - neuron unit test (one-entry tiles back to back), membrane hazard
-       assertion; top-level 1 x 1, T = 32 (planned)
+     - ``unit-neuron`` (one-entry tiles back to back), membrane hazard
+       assertion; ``top_maps`` (1 x 1 map); 1 x 1 with T = 32 (planned)
    * - R2
      - Clearing a psum bank at allocation races an SPU that starts the new
        context at once and shares the single write port with the clear.
@@ -33,16 +33,15 @@ that was made and the test or run that covers it. A covering test marked
      - No clear at allocation. The commit writes zero to the lanes it reads,
        and every bank is swept after reset and after a flush before the
        first allocation.
-     - accumulator unit test; sweep assertion; skewed-context run with
-       T = 8 (planned)
+     - ``unit-accum``; sweep assertion; ``perf_skew``
    * - R3
      - A 2 to 16 channel layer ran all four groups, which read unwritten
        row pointer tables and wrote empty packets over real regions.
      - high
      - ``n_ob = ceil(C_out / 16)``. A group beyond it does no reads, pairs,
        commit or writes and only acknowledges windows.
-     - top-level runs with C_out of 1, 16, 17, 63, 65 and 512 and guard
-       bands checked (planned)
+     - ``top_channels`` (C_out of 1, 17, 37, 63, 65 and 128, guard bands
+       checked); ``top_channels_512`` in ``test-top-long``
    * - R4
      - A binner window starting at 4,294,960,000 us wraps, so every event
        closes a window or is dropped as backwards for 71 minutes.
@@ -68,8 +67,9 @@ that was made and the test or run that covers it. A covering test marked
      - high
      - One flush path: stop new AR and AW, complete issued bursts, clear all
        control state, sweep the psums.
-     - DMA unit test (flush in mid-traffic); top-level abort and AXI error
-       tests (planned for streamed layers)
+     - ``unit-dma`` (flush in mid-traffic); ``top_abort``,
+       ``top_abort_write``, ``top_err_read``, ``top_err_write``;
+       ``top_abort_streamed`` in ``test-top-long``
    * - R8
      - At one event per SPU cycle the target layer reaches only 17.5% of
        the 512-add peak.
@@ -77,7 +77,7 @@ that was made and the test or run that covers it. A covering test marked
      - Three aligned events per cycle from the merge, bundles of up to three
        events (at most four columns, distinct sub-banks), four sub-banks per
        bank, decoders drop positions that cannot map.
-     - target-layer performance test reading the adds counter
+     - ``perf_target`` (measures 26.8%, a listed known failure)
    * - R9
      - Row packets re-read per pair need 3 to 5 beats per cycle across the
        SPUs against under one from a one-port ring, and a shared mask index
@@ -92,8 +92,7 @@ that was made and the test or run that covers it. A covering test marked
      - high
      - Counts at most ``W_in``, packets at most ``L_max`` beats, directory
        entries checked, a failing row loaded empty and reported.
-     - S-Buffer unit test (malformed entries); top-level malformed cases
-       (planned)
+     - ``unit-sbuf`` (malformed entries); ``top_err_malformed``
    * - R11
      - Two-block prefetch per SPU covers 0.56 of the 0.84 beats per cycle a
        C_in = 256 3 x 3 layer at 95% sparsity needs.
@@ -101,7 +100,8 @@ that was made and the test or run that covers it. A covering test marked
      - A group weight fetcher with full 16-beat bursts steering alternate
        blocks, up to 12 weight reads outstanding, and each streamed block
        run over every context of its batch.
-     - streamed-layer run at 250-cycle latency (planned)
+     - ``top_streamed_batch`` in ``test-top-long`` (C_in = 512, 250-cycle
+       latency); utilization report (planned)
    * - R12
      - With T = 1 and a 50 us window the binner overwrote an input region
        the chain still read and started a busy chain.
@@ -115,14 +115,14 @@ that was made and the test or run that covers it. A covering test marked
      - medium
      - Consistency checks (``H + 2p >= k``, ``W + 2p >= k``, output at most
        128) before any data access.
-     - sequencer unit test (each descriptor check, no data access after
-       the descriptor)
+     - ``unit-seq`` (each descriptor check, no data access after the
+       descriptor); ``top_err_desc``
    * - R14
      - After a reset of the block alone, a held R beat or unfinished W burst
        meets the first transfer.
      - low
      - The specification requires the AXI slave to be reset with the block.
-     - top-level reset in mid-burst (planned)
+     - ``top_reset``, ``top_reset_write``
    * - S1
      - Streamed layers need, per weight block, the windows of every context,
        but a ring loaded in (context, ib) order holds only one context's
@@ -133,8 +133,8 @@ that was made and the test or run that covers it. A covering test marked
        are loaded and walked in (ib, context) order inside a batch, so the
        windows of one ``ib`` for the whole batch are in the ring together
        and a streamed block is fetched once per batch.
-     - streamed-layer top-level run (C_in = 512, 3 x 3, 16 x 16, w = 4)
-       (planned)
+     - ``top_streamed_batch`` (C_in = 512, 3 x 3, 16 x 16, w = 4, 50%
+       spikes, T = 4) in ``test-top-long``
    * - S2
      - With one pending start, a binner input set that fills while the chain
        is busy and another start is pending is forgotten, and the stream
@@ -149,7 +149,7 @@ that was made and the test or run that covers it. A covering test marked
      - The zero is written at least one cycle after the read. The RAM
        wrapper's checker asserts that no read and write meet on one
        address.
-     - accumulator unit test with the wrapper checker bound
+     - the RAM wrapper checker, bound in every simulation
    * - S4
      - Idle-timeout closes advance the window start far past sensor time,
        so the first events after a still period are dropped as backwards.
@@ -172,4 +172,5 @@ that was made and the test or run that covers it. A covering test marked
      - Each row is read by its own checked offset and length, rows are
        merged into one read only when adjacent, and a packet must end
        within ``D + H_in * L_max`` beats of its region start.
-     - S-Buffer unit test (far offset); top-level malformed case (planned)
+     - ``unit-sbuf``; ``top_err_malformed`` (an entry ending past the
+       region bound)
