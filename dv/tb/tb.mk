@@ -12,7 +12,6 @@ TB_RTL ?= $(shell sed -e 's/\#.*//' rtl/esn_mem.f) $(wildcard rtl/checkers/*.sv)
 TB_VFLAGS := --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps -Wno-fatal -Wno-lint \
   -Wno-style --x-assign unique --x-initial unique -Irtl -Iinclude -CFLAGS -O0
 TB_RUNFLAGS := +verilator+rand+reset+2
-TB_JOBS := $(or $(JOBS),2)
 
 # The C side is C99, so it is compiled with its own flags and linked in as a library
 TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(MODEL_SRCS)))
