@@ -76,8 +76,9 @@ parallelism.
 | Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.84 | `make test-top`, test `perf_skew` |
 | Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
 
-Synthesis, timing and layout (`make synth`, `make pnr`) have not been run on
-the design yet. `syn/` holds the ASAP7 configuration and constraints.
+Synthesis, timing and layout have not been run on the whole design yet, and
+there is no `make synth` or `make pnr` target so far. `syn/` holds the ASAP7
+flow configuration, the constraints and a timing report script.
 
 ## Known issues
 
