@@ -7,10 +7,11 @@ TB_BIN := $(TB_BUILD)/tb_esn_mem
 TB_SRCS := $(TB_DIR)/esn_tb_pkg.sv $(TB_DIR)/esn_axi_mem.sv $(TB_DIR)/esn_axi_chk.sv \
   $(TB_DIR)/tb_esn_mem.sv
 TB_RTL ?= $(shell sed -e 's/\#.*//' rtl/esn_mem.f) $(wildcard rtl/checkers/*.sv)
-# The generated model is large, so its C++ is compiled without optimization: about six times
-# faster to build, and the tests still run in minutes
+# The generated model is large. -fno-inline keeps one copy of the code of each module, and
+# Verilator's own -Os suits the suite best on two cores: the build takes about 6 minutes and
+# the default list 2.5 minutes, where -O0 builds in 4 minutes but runs the list in 13.
 TB_VFLAGS := --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-  -Wno-style --x-assign unique --x-initial unique -Irtl -Iinclude -CFLAGS -O0
+  -Wno-style --x-assign unique --x-initial unique -fno-inline -Irtl -Iinclude
 TB_RUNFLAGS := +verilator+rand+reset+2
 
 # The C side is C99, so it is compiled with its own flags and linked in as a library
