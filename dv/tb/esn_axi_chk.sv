@@ -123,6 +123,7 @@ module esn_axi_chk #(
 
   // Outstanding reads and write burst lengths
   int unsigned reads_outstanding;
+  int unsigned most_reads_outstanding = 0;
   int unsigned write_data_beats;
   int unsigned address_lengths[$];
   int unsigned data_lengths[$];
@@ -139,6 +140,7 @@ module esn_axi_chk #(
         if (reads_outstanding == 0) tb_error("R last beat with no read outstanding");
         else reads_outstanding--;
       end
+      if (reads_outstanding > most_reads_outstanding) most_reads_outstanding = reads_outstanding;
       if (reads_outstanding > MaxReadsOutstanding)
         tb_error($sformatf("%0d read bursts outstanding", reads_outstanding));
 

@@ -214,6 +214,8 @@ module tb_esn_mem;
   // Test end
   function automatic void finish_test();
     string line;
+    $display("[%0d] AXI: %0d read bursts, %0d write beats, at most %0d reads outstanding", cycle,
+             u_memory.read_bursts, u_memory.write_beats, u_axi_chk.most_reads_outstanding);
     line = $sformatf("%s cycles=%0d", test_name, cycle);
     if (perf_result != "") line = {line, " ", perf_result};
     if (error_count == 0) begin
