@@ -376,6 +376,10 @@ module tb_esn_mem;
   task automatic build_chain(input int unsigned index);
     int status;
     int known;
+    logic [31:0] expected_code;
+    logic [31:0] expected_layers;
+    logic [31:0] expected_events;
+    logic [31:0] expected_adds;
     status = esn_scenario_build(chain_specs[index], seed + index);
     if (status != 0) begin
       tb_error($sformatf("scenario build returned %0d for \"%s\"", status, chain_specs[index]));
@@ -385,9 +389,12 @@ module tb_esn_mem;
     if (index == 0 && thin_rows > 1) thin_later_timesteps();
     $display("[%0d] chain %0d seed %0d base 0x%08x: %s", cycle, index, seed + index, chain_base,
              chain_specs[index]);
-    $display("[%0d] model: ERR_CODE %0d LAYERS_DONE %0d EVENTS %0d ADDS %0d", cycle,
-             esn_expect_reg(RegErrCode, known), esn_expect_reg(RegLayersDone, known),
-             esn_expect_reg(RegEventsLo, known), esn_expect_reg(RegAddsLo, known));
+    expected_code   = esn_expect_reg(RegErrCode, known);
+    expected_layers = esn_expect_reg(RegLayersDone, known);
+    expected_events = esn_expect_reg(RegEventsLo, known);
+    expected_adds   = esn_expect_reg(RegAddsLo, known);
+    $display("[%0d] model: ERR_CODE %0d LAYERS_DONE %0d EVENTS %0d ADDS %0d", cycle, expected_code,
+             expected_layers, expected_events, expected_adds);
   endtask
 
   task automatic start_chain(input logic [31:0] ctrl);
