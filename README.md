@@ -86,7 +86,7 @@ flow configuration, the constraints and a timing report script.
 |---|---|
 | Target-layer throughput is 26.8% of peak against 35% | Measured once; the losses outside the merge (window loads at 250-cycle latency, one window item in flight per SPU, pair changes) have not been worked on yet. `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
 | `top_abort_streamed` (in `make test-top-long`) fails | The encoder's input_held and the neuron unit's encoder_stable checks fire in the clear cycle of the flush after an abort on a streamed layer. The checks need the clear cycle excluded, as was done for the encoder's write handshake; not yet rerun. Listed in `TB_KNOWN_FAIL`. |
-| `make test-top-long` has not been run as a whole | Only `top_streamed_batch` and `top_abort_streamed` were run from it. |
+| `make test-top-long` is outside CI | Its last full run passed 9 of its 10 tests, with `top_abort_streamed` the known failure. |
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage, formal or mutant targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
