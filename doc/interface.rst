@@ -452,27 +452,180 @@ Concurrent accesses
 Address-event binner (``esn_sensor``)
 -------------------------------------
 
-Address-event words on ``s_axis_aer`` are 64 bits: bits [31:0] are a
-timestamp in microseconds, bits [40:32] ``x``, [49:41] ``y``, bit 50 the
-polarity and bit 63 the kind (0: event, 1: time marker with no event). The
-binner, its registers (0x100 to 0x13F) and the class-count stream are
-specified with that unit. The rules below are fixed already.
+The binner turns a live address-event stream into the first layer's input.
+Events are collected into a bitmap of the sensor map, one bitmap per time
+window, and each closed window becomes one timestep of an inference. The
+bitmaps are scanned into spike regions in memory, exactly as if software had
+written them, and after ``T`` windows the binner starts a descriptor chain
+that reads them. Two bitmaps and two sets of input regions are used in turn,
+so one window fills while the previous one is scanned and one inference runs
+while the next is binned.
 
-* Time is compared modulo 2^32 against the window start ``s``. The window
-  length ``L`` is below 2^31. For a word with timestamp ``ts``,
-  ``d = ts - s`` (mod 2^32); ``d >= 2^31`` drops the word as backwards and
-  counts it; ``d >= L`` closes the window and advances ``s`` by ``L``,
-  repeating through empty windows while the word is held.
-* The first word after the binner is enabled, and the first word after an
-  idle-timeout close, sets ``s`` to its own timestamp and is then binned;
-  the backward and close tests apply to later words.
-* Events with ``x`` or ``y`` of 128 or more are dropped and counted.
-* Both bitmaps are swept to zero after reset and whenever the binner is
-  enabled, before ``tready`` rises.
-* Each of the two input region sets has its own full flag and its own
-  start request. Full sets start the chain in the order in which they were
-  filled. A closed bitmap is not scanned while its target set is full, and
-  with both bitmaps waiting the stream is backpressured.
-* A flush (abort or AXI error) holds ``tready`` low, sweeps both bitmaps,
-  marks both sets empty, drops pending start requests and restarts at
-  timestep 0 before words are accepted again.
+Words
+~~~~~
+
+Words on ``s_axis_aer`` are 64 bits:
+
+=======  ==============  ==================================================
+Bits     Field           Meaning
+=======  ==============  ==================================================
+31:0     ``timestamp``   microseconds, modulo 2^32
+40:32    ``x``           column
+49:41    ``y``           row
+50       ``polarity``    input channel 0 or 1
+62:51    reserved        ignored
+63       ``marker``      0: event, 1: time marker (advances time only)
+=======  ==============  ==================================================
+
+A word is accepted when ``tvalid`` and ``tready`` are both high. ``tready``
+is low during reset, during a bitmap sweep, while ``BIN_CTRL.ENABLE`` is
+clear, and while a word is held because the next window has no free bitmap.
+
+Windows
+~~~~~~~
+
+The binner keeps the window start ``s``, the window length ``L``
+(``BIN_WINDOW``) and the timestep ``t`` of the open window. For every
+accepted word, in order:
+
+#. If no window is open (after enable, after a flush or after an idle-timeout
+   close), the word opens one: ``s`` is set to its timestamp.
+#. Otherwise ``d = timestamp - s`` modulo 2^32. With ``d >= 2^31`` the word
+   is backwards: it is dropped and ``BIN_BACKWARD`` counts it. With
+   ``d >= L`` the open window closes and ``s`` grows by ``L``; the test is
+   repeated while the word is held, so a word far in the future closes every
+   empty window on the way. Each close ends timestep ``t`` and opens timestep
+   ``t + 1`` (or timestep 0 of the next inference after ``T - 1``).
+#. An event with ``x`` at or above ``BIN_SHAPE.WIDTH`` or ``y`` at or above
+   ``BIN_SHAPE.HEIGHT`` is dropped and ``BIN_RANGE`` counts it. Any other
+   event sets bit ``(polarity, y, x)`` of the open window's bitmap and
+   ``BIN_EVENTS`` counts it. A marker changes no bitmap.
+
+The idle timeout closes the open window when ``BIN_IDLE`` cycles (nonzero)
+pass without an accepted word while it is open. The next word then opens a
+new window at its own timestamp, as in step 1. For example, with ``L = 100``
+and a window opened at ``s = 4,294,967,250``, a word stamped 30 has
+``d = 76`` and is binned, a word stamped 60 has ``d = 106`` and closes the
+window (``s`` becomes 54), and a word stamped 4,294,967,200 is then
+backwards and dropped.
+
+A closed window needs the other bitmap for the next one. When that bitmap is
+still waiting for its scan, the word that would open the next window is held
+with ``tready`` low. A window that closes with no event still produces a
+timestep with no spikes.
+
+Scans and input regions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Inference ``n`` is binned into input region set ``n mod 2``, starting with
+set 0 after enable. Timestep ``t`` of set ``k`` is written as one spike region
+at ``BIN_SETk_BASE + t * BIN_T_STRIDE`` in the format of the spike regions
+above, with ``H = BIN_SHAPE.HEIGHT``, ``W = BIN_SHAPE.WIDTH``, codeword width
+``BIN_SHAPE.CODE_WIDTH`` and one input block: channel 0 holds polarity 0,
+channel 1 polarity 1, and the counts of channels 2 to 15 are zero. The region
+is written by the same rules as the block's output regions (directory,
+packets in row order from offset ``D``, ``EXT`` only as needed, zero
+directory padding). The bitmap is cleared as it is scanned.
+
+A set is *full* from the end of its ``T``-th scan until the chain that reads
+it has completed its first layer or has stopped with an error or abort; it is
+then *empty* again. A closed window whose set is full is not scanned, so its
+bitmap stays busy. With both bitmaps busy the stream is held.
+
+The first layer of chain ``k`` must read what the binner writes: its
+descriptor has ``in_base = BIN_SETk_BASE``, ``in_t_stride = BIN_T_STRIDE``,
+``C_in = 2``, ``H_in``, ``W_in`` and ``in_code_width`` equal to
+``BIN_SHAPE`` and ``timesteps = BIN_SHAPE.TIMESTEPS``. The block does not
+check this.
+
+Chain starts
+~~~~~~~~~~~~
+
+When a set becomes full, the binner requests a start of the chain at
+``BIN_CHAINk``. Each set has its own request, and requests are served in the
+order in which their sets were filled. A request is served when the block is
+idle (``STATUS.BUSY`` low): the chain starts exactly as after a ``START``
+written over APB (counters, error registers and ``STREAM_ERR`` are cleared
+and ``BUSY`` rises), except that ``CHAIN_BASE`` is neither used nor changed.
+When a binner request and an APB ``START`` meet in one cycle, the APB
+``START`` is taken and the request stays pending. ``BIN_STARTS`` counts the
+chains that the binner started.
+
+Class counts
+~~~~~~~~~~~~
+
+In ``esn_sensor`` a chain whose layers include one with ``classifier`` set
+ends by sending the class counts of the last such layer on ``m_axis_cls``,
+whoever started it. After every write of the chain has its response, the
+counts are read back from ``count_base`` and sent as ``C_out`` words of that
+layer, channel 0 first, each the 32-bit count of its channel, with ``tlast``
+on the last word. ``BUSY`` stays high until the last word is accepted, and
+``IRQ_STATUS.DONE`` and ``IRQ_STATUS.CLASS`` are set in that cycle. A chain
+with no classifier layer sends nothing and never sets ``CLASS``.
+
+A flush during the class words stops the frame: a word already presented
+stays valid until it is accepted, no further word of that frame is sent, and
+the frame therefore has no ``tlast`` word. A read error on the count
+read-back is an ``AXI_READ`` error like any other.
+
+Enable, disable and flush
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writing ``BIN_CTRL.ENABLE`` from 0 to 1 sweeps both bitmaps to zero (as
+after reset), clears the binner counters, opens no window, sets ``t = 0`` with
+set 0 next to fill, marks both sets empty and drops any pending request. A
+set whose chain is running is the exception: it stays full until that chain
+releases it as above. ``tready`` rises when the sweep ends
+(``BIN_STATUS.SWEEPING`` falls).
+
+Clearing ``ENABLE`` drops ``tready`` from the next cycle and discards the open
+window and every closed window not yet scanned. A scan already under way is
+completed, but no set becomes full and no request is made by it. Pending
+requests are dropped. A running chain is not affected. The settings
+registers (``BIN_WINDOW`` to ``BIN_CHAIN1``) can be written only while
+``ENABLE`` is clear; writes while it is set are ignored.
+
+A flush (abort or AXI error) holds ``tready`` low, stops any scan (memory
+written by it is undefined), sweeps both bitmaps, marks both sets empty,
+drops pending requests and restarts at ``t = 0`` of set 0 with no window
+open, before words are accepted again. ``ENABLE`` keeps its value.
+
+Binner registers
+~~~~~~~~~~~~~~~~
+
+The binner's registers occupy 0x100 to 0x13F in ``esn_sensor``; every word of
+the range is mapped and unlisted words read as zero. In ``esn_mem`` the range
+is unmapped. Counters are 32 bits, wrap, and are cleared when the binner is
+enabled.
+
+======  ====================  ====  =====  ====================================
+Offset  Name                  Type  Reset  Meaning
+======  ====================  ====  =====  ====================================
+0x100   ``BIN_CTRL``          RW    0      bit 0 ``ENABLE``
+0x104   ``BIN_STATUS``        RO    0      bit 0 ``SWEEPING``, bit 1
+                                           ``SET0_FULL``, bit 2 ``SET1_FULL``,
+                                           bit 3 ``HELD`` (a word waits for a
+                                           bitmap), bits [12:8] ``t`` of the
+                                           open window, bit 16 set being filled
+0x108   ``BIN_WINDOW``        RW    0      window length ``L`` in
+                                           microseconds, 1 to 2^31 - 1
+0x10C   ``BIN_IDLE``          RW    0      idle timeout in cycles, 0 disables
+0x110   ``BIN_SHAPE``         RW    0      bits [7:0] ``WIDTH`` and [15:8]
+                                           ``HEIGHT`` (1 to 128), [20:16]
+                                           ``TIMESTEPS`` minus 1, [27:24]
+                                           ``CODE_WIDTH`` (3 to 8)
+0x114   ``BIN_SET0_BASE``     RW    0      region of set 0, timestep 0
+0x118   ``BIN_SET1_BASE``     RW    0      region of set 1, timestep 0
+0x11C   ``BIN_T_STRIDE``      RW    0      bytes between timesteps
+0x120   ``BIN_CHAIN0``        RW    0      first descriptor of chain 0
+0x124   ``BIN_CHAIN1``        RW    0      first descriptor of chain 1
+0x128   ``BIN_EVENTS``        RO    0      events binned
+0x12C   ``BIN_BACKWARD``      RO    0      words dropped as backwards
+0x130   ``BIN_RANGE``         RO    0      events dropped for coordinates
+0x134   ``BIN_WINDOWS``       RO    0      windows closed
+0x138   ``BIN_STARTS``        RO    0      chains started by the binner
+======  ====================  ====  =====  ====================================
+
+Addresses and strides must be multiples of 16 (bits [3:0] read as zero).
+Settings outside their ranges give undefined results. ``BIN_STATUS`` bit 0
+is also set during the sweep after reset, although ``ENABLE`` is clear then.
