@@ -43,9 +43,16 @@ burst or stream word in progress. The AXI slave must be reset together with
 the block, because a burst that was cut short is never completed. After
 reset the block sweeps its partial-sum memories to zero (64 cycles) and the
 binner sweeps its bitmaps (8,192 cycles). Neither sweep delays register
-access: APB transfers complete from the first cycle after reset, and a
-``START`` written in that cycle is accepted at once. Descriptor and table
-reads may begin during the sweep; computation waits for its end.
+access. Descriptor and table reads may begin during the sweep, and
+computation waits for its end.
+
+The first cycle after reset is the one that begins at the second rising edge
+after ``rst_ni`` rises. Either APB phase may fall in it. A transfer whose
+setup phase is there completes with the usual wait state, and so does a
+transfer whose access phase begins there with its setup phase in the last
+cycle of reset. A transfer whose access phase begins earlier is held with
+``pready`` low and completes in the second cycle after reset. A ``START``
+written in the first cycle after reset is accepted.
 
 Ports
 -----
@@ -65,10 +72,10 @@ Name                   Dir  Width  Meaning
 ``apb_pwrite_i``       in   1      APB write
 ``apb_paddr_i``        in   12     byte address, bits [1:0] ignored
 ``apb_pwdata_i``       in   32     write data
-``apb_pstrb_i``        in   4      write strobes, only ``4'hF`` writes
+``apb_pstrb_i``        in   4      write strobes, only ``4'hF`` is accepted
 ``apb_pready_o``       out  1      ready
 ``apb_prdata_o``       out  32     read data
-``apb_pslverr_o``      out  1      error (unmapped address)
+``apb_pslverr_o``      out  1      error (unmapped address, partial write)
 ``m_axi_arid_o``       out  4      always 0
 ``m_axi_araddr_o``     out  32     byte address, 16-byte aligned
 ``m_axi_arlen_o``      out  8      beats minus one, at most 15
@@ -380,49 +387,105 @@ normally.
 Registers
 ---------
 
-Registers are 32 bits wide. Unmapped addresses read as zero and respond with
-``pslverr``; writes to read-only registers are ignored.
+Registers are 32 bits wide. A transfer takes one wait state: ``pready`` is
+low in the first access cycle and high in the second. Read data are taken in
+the first access cycle, and a write takes effect at the end of the second.
+Only whole words are written. A write whose ``pstrb`` is not ``4'hF`` changes
+nothing and answers with ``pslverr``, and reads ignore ``pstrb``. Unmapped
+addresses read as zero and answer with ``pslverr``. Writes to read-only
+registers are ignored without an error, and reserved bits read as zero.
 
-======  ====================  ====  =============================================
-Offset  Name                  Type  Meaning
-======  ====================  ====  =============================================
-0x000   ``ID``                RO    ``0x45534E01``
-0x004   ``CTRL``              W     bit 0 ``START``, bit 1 ``ABORT`` (read as 0)
-0x008   ``STATUS``            RO    bit 0 ``BUSY``, bit 1 ``FLUSHING``, bit 2
-                                    ``STREAM_ERR`` (sticky until the next
-                                    ``START``)
-0x00C   ``IRQ_STATUS``        W1C   bit 0 ``DONE``, bit 1 ``ERROR``, bit 2
-                                    ``ABORTED``, bit 3 ``STREAM``, bit 4
-                                    ``CLASS`` (``esn_sensor``)
-0x010   ``IRQ_ENABLE``        RW    same bits
-0x014   ``CHAIN_BASE``        RW    first descriptor address (bits [3:0] read 0)
-0x018   ``ERR_CODE``          RO    code of the last stopping error
-0x01C   ``ERR_ADDR``          RO    address of the last stopping error
-0x020   ``MALFORMED_ROWS``    RO    rows rejected by the input checks
-0x024   ``LAYERS_DONE``       RO    layers completed since ``START``
-0x030   ``CYCLES_LO``         RO    busy cycles since ``START``, low word
-0x034   ``CYCLES_HI``         RO    high word as of the last ``CYCLES_LO`` read
-0x038   ``EVENTS_LO``         RO    aligned events launched, all SPUs
-0x03C   ``EVENTS_HI``         RO    as above
-0x040   ``ADDS_LO``           RO    synaptic adds performed, all SPUs
-0x044   ``ADDS_HI``           RO    as above
-0x060   ``SPU_BUSY0``..       RO    busy cycles of SPU 0 to 7, one word each
-        ``SPU_BUSY7``               (0x060 to 0x07C)
-======  ====================  ====  =============================================
+======  ====================  ====  ============  ===============================
+Offset  Name                  Type  Reset         Meaning
+======  ====================  ====  ============  ===============================
+0x000   ``ID``                RO    0x45534E01    block identifier
+0x004   ``CTRL``              W     0             bit 0 ``START``, bit 1
+                                                  ``ABORT``, reads 0
+0x008   ``STATUS``            RO    0             bit 0 ``BUSY``, bit 1
+                                                  ``FLUSHING``, bit 2
+                                                  ``STREAM_ERR``
+0x00C   ``IRQ_STATUS``        W1C   0             bit 0 ``DONE``, bit 1
+                                                  ``ERROR``, bit 2 ``ABORTED``,
+                                                  bit 3 ``STREAM``, bit 4
+                                                  ``CLASS``
+0x010   ``IRQ_ENABLE``        RW    0             same bits
+0x014   ``CHAIN_BASE``        RW    0             first descriptor address,
+                                                  bits [3:0] read 0
+0x018   ``ERR_CODE``          RO    0             code of the last stopping
+                                                  error
+0x01C   ``ERR_ADDR``          RO    0             address of the last stopping
+                                                  error
+0x020   ``MALFORMED_ROWS``    RO    0             rows rejected by the input
+                                                  checks
+0x024   ``LAYERS_DONE``       RO    0             layers completed since
+                                                  ``START``
+0x030   ``CYCLES_LO``         RO    0             busy cycles, low word
+0x034   ``CYCLES_HI``         RO    0             high word, latched
+0x038   ``EVENTS_LO``         RO    0             aligned events launched by
+                                                  all SPUs, low word
+0x03C   ``EVENTS_HI``         RO    0             high word, latched
+0x040   ``ADDS_LO``           RO    0             synaptic adds of all SPUs,
+                                                  low word
+0x044   ``ADDS_HI``           RO    0             high word, latched
+0x060   ``SPU_BUSY0``..       RO    0             busy cycles of SPU 0 to 7,
+        ``SPU_BUSY7``                             one word each (0x060 to
+                                                  0x07C)
+0x100   binner registers      RW    see binner    ``esn_sensor`` only, 0x100 to
+                                                  0x13F
+======  ====================  ====  ============  ===============================
+
+The binner registers and ``IRQ_STATUS.CLASS`` exist only in ``esn_sensor``.
+In ``esn_mem`` the range 0x100 to 0x13F is unmapped, and bit 4 of
+``IRQ_STATUS`` and ``IRQ_ENABLE`` is reserved like bits 31:5.
+
+Control
+~~~~~~~
 
 ``START`` while ``BUSY`` is ignored. A ``START`` that is accepted clears
 ``ERR_CODE``, ``ERR_ADDR``, ``MALFORMED_ROWS``, ``LAYERS_DONE``,
-``STATUS.STREAM_ERR`` and the counters, latches ``CHAIN_BASE`` and sets
-``BUSY``. ``ABORT`` while idle is ignored. A write with both bits set while
-busy aborts, and while idle starts. Writes to ``CHAIN_BASE`` while busy take
-effect at the next ``START``. When a hardware event and a W1C write meet on
-the same ``IRQ_STATUS`` bit in one cycle, the bit stays set. When the chain
-ends without error, ``BUSY`` falls and ``IRQ_STATUS.DONE`` is set in the same
-cycle, after every write of the chain has its response.
+``STATUS.STREAM_ERR`` and the counters, takes the address in ``CHAIN_BASE``
+and sets ``BUSY`` in the next cycle. ``ABORT`` while idle is ignored. A write
+with both bits set aborts while busy and starts while idle.
 
-Counters count while ``BUSY`` and hold their value when it falls. An SPU is
-busy in a cycle when it holds an unfinished kernel pair. ``EVENTS`` and
-``ADDS`` are exact and follow from the processing order below.
+``CHAIN_BASE`` always reads back the last value written. Because the chain
+takes its address only when a ``START`` is accepted, a write while busy
+leaves the running chain alone and is used by the next ``START``.
+
+When the chain ends without error, ``BUSY`` falls and ``IRQ_STATUS.DONE`` is
+set in the same cycle, after every write of the chain has its response. A
+stopping error likewise clears ``BUSY`` in the cycle in which ``ERROR`` or
+``ABORTED`` is set.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is driven by a flop and equals ``|(IRQ_STATUS & IRQ_ENABLE)`` in
+every cycle. It therefore rises in the cycle in which the causing status bit
+first reads as set and falls in the cycle after the pready cycle of the
+write that clears the bit or its enable. When a hardware event and a W1C
+write meet on the same ``IRQ_STATUS`` bit in one cycle, the bit stays set.
+
+Counters
+~~~~~~~~
+
+``CYCLES``, ``EVENTS``, ``ADDS`` and ``SPU_BUSY`` count only in cycles in
+which ``BUSY`` is high, and hold their value when it falls. ``CYCLES`` counts
+exactly those cycles, from the cycle after the pready cycle of the accepted
+``START`` to the last cycle before ``DONE``, ``ERROR`` or ``ABORTED`` is set.
+With that bit enabled, ``CYCLES`` is one less than the number of cycles from
+the ``START`` pready cycle to the rise of ``irq_o``. A read whose first access
+cycle is cycle *n* returns the counts over the cycles up to *n* - 2, so every
+read whose setup phase is in or after the first cycle with ``BUSY`` low
+returns the final count.
+
+Each 64-bit count is read low word first. Reading a ``LO`` word latches the
+high word of the same count, taken in the same cycle, and the ``HI`` word
+returns that latched value until the next read of its ``LO`` word. Neither a
+``START`` nor the count itself changes a latched ``HI`` word, which reads zero
+until its ``LO`` word has been read after reset.
+
+An SPU is busy in a cycle when it holds an unfinished kernel pair. ``EVENTS``
+and ``ADDS`` are exact and follow from the processing order.
 
 A *pair* is one weight block ``(ob, ib, pp = ky * k + kx)`` run over one
 tile at one timestep, for every block ``ob`` that has at least one mask entry

@@ -21,6 +21,8 @@
 #define ESN_REG_ADDS_LO        0x040u
 #define ESN_REG_ADDS_HI        0x044u
 #define ESN_REG_SPU_BUSY(n)    (0x060u + 4u * (unsigned)(n))
+#define ESN_REG_BINNER_FIRST   0x100u
+#define ESN_REG_BINNER_LAST    0x13Cu
 #define ESN_NUM_SPUS           8u
 
 #define ESN_ID_VALUE 0x45534E01u
@@ -40,6 +42,10 @@
 #define ESN_IRQ_ABORTED (1u << 2)
 #define ESN_IRQ_STREAM  (1u << 3)
 #define ESN_IRQ_CLASS   (1u << 4)
+
+/* Implemented IRQ bits of each top; the others read zero */
+#define ESN_IRQ_MEM_BITS    0x0Fu
+#define ESN_IRQ_SENSOR_BITS 0x1Fu
 
 #define ESN_CHAIN_BASE_MASK 0xFFFFFFF0u
 

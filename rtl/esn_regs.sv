@@ -59,6 +59,8 @@ module esn_regs
   localparam int unsigned IrqError = 1;
   localparam int unsigned IrqAborted = 2;
   localparam int unsigned IrqStream = 3;
+  // Bit 4 (CLASS) belongs to the sensor top and is reserved here
+  localparam logic [IrqBits-1:0] IrqImplemented = 5'h0F;
 
   // Counters that are 64 bits wide: cycles, events, adds
   localparam int unsigned NumWideCounters = 3;
@@ -75,12 +77,17 @@ module esn_regs
   logic [9:0] word;
   logic word_mapped;
   logic write_fire;
+  logic write_partial;
   logic write_ctrl;
   logic start_accept;
   logic abort_accept;
 
   logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_status_d;
   logic [IrqBits-1:0] irq_enable_q;
+  logic [IrqBits-1:0] irq_enable_d;
+  logic irq_enable_write;
+  logic irq_q;
   addr_t chain_base_q;
   logic stream_err_q;
   err_code_e err_code_q;
@@ -88,6 +95,7 @@ module esn_regs
   logic [31:0] malformed_rows_q;
   logic [31:0] layers_done_q;
   logic [NumSpus-1:0][31:0] spu_busy_q;
+  logic [NumSpus-1:0] spu_busy_s1_q;
 
   logic [NumWideCounters-1:0][31:0] wide_lo_q;
   logic [NumWideCounters-1:0][31:0] wide_hi_q;
@@ -116,8 +124,10 @@ module esn_regs
     end
   end
 
+  // A write with a partial strobe changes nothing and answers with pslverr
+  assign write_partial = apb_pwrite_i && (apb_pstrb_i != 4'hF);
   assign write_fire = apb_psel_i && apb_penable_i && pready_q && apb_pwrite_i && word_mapped
-      && (apb_pstrb_i == 4'hF);
+      && !write_partial;
   assign write_ctrl = write_fire && (word == RegCtrl);
 
   // START and ABORT
@@ -126,18 +136,12 @@ module esn_regs
   assign regs_seq_start_o = start_accept;
   assign regs_seq_abort_o = abort_accept;
 
-  // Writable registers
+  // Chain base, read back at once and taken by the sequencer at START
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_enable_q <= '0;
       chain_base_q <= '0;
-    end else if (write_fire) begin
-      if (word == RegIrqEnable) begin
-        irq_enable_q <= apb_pwdata_i[IrqBits-1:0];
-      end
-      if (word == RegChainBase) begin
-        chain_base_q <= {apb_pwdata_i[31:4], 4'h0};
-      end
+    end else if (write_fire && (word == RegChainBase)) begin
+      chain_base_q <= {apb_pwdata_i[31:4], 4'h0};
     end
   end
 
@@ -156,17 +160,36 @@ module esn_regs
     if (write_fire && (word == RegIrqStatus)) begin
       irq_clear = apb_pwdata_i[IrqBits-1:0];
     end
+    irq_status_d = ((irq_status_q & ~irq_clear) | irq_set) & IrqImplemented;
   end
+
+  assign irq_enable_write = write_fire && (word == RegIrqEnable);
+  assign irq_enable_d = irq_enable_write ? apb_pwdata_i[IrqBits-1:0] & IrqImplemented
+      : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
+      irq_enable_q <= '0;
     end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_status_q <= irq_status_d;
+      if (irq_enable_write) begin
+        irq_enable_q <= irq_enable_d;
+      end
     end
   end
 
-  assign irq_o = |(irq_status_q & irq_enable_q);
+  // The line is taken from the next-state values, so it leaves a flop in
+  // the same cycle as the status bit that raises it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+  assign irq_o = irq_q;
 
   // Status cleared by START
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,7 +222,7 @@ module esn_regs
     end
   end
 
-  // Per-cycle sums, registered ahead of the 64-bit counters
+  // Per-cycle steps, registered ahead of every counter so that all of them lag alike
   always_comb begin
     event_sum = '0;
     add_sum   = '0;
@@ -212,12 +235,15 @@ module esn_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wide_step_s1_q <= '0;
+      spu_busy_s1_q  <= '0;
     end else if (start_accept || !seq_regs_busy_i) begin
       wide_step_s1_q <= '0;
+      spu_busy_s1_q  <= '0;
     end else begin
       wide_step_s1_q[CounterCycles] <= AddSumWidth'(1);
       wide_step_s1_q[CounterEvents] <= AddSumWidth'(event_sum);
       wide_step_s1_q[CounterAdds]   <= add_sum;
+      spu_busy_s1_q                 <= spu_regs_busy_i;
     end
   end
 
@@ -263,7 +289,7 @@ module esn_regs
         spu_busy_q[spu] <= '0;
       end else if (start_accept) begin
         spu_busy_q[spu] <= '0;
-      end else if (seq_regs_busy_i && spu_regs_busy_i[spu]) begin
+      end else if (spu_busy_s1_q[spu]) begin
         spu_busy_q[spu] <= spu_busy_q[spu] + 1'b1;
       end
     end
@@ -306,7 +332,7 @@ module esn_regs
       pslverr_q <= 1'b0;
     end else if (access_first) begin
       prdata_q  <= apb_pwrite_i ? '0 : read_data;
-      pslverr_q <= !word_mapped;
+      pslverr_q <= !word_mapped || write_partial;
     end else begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;

@@ -31,7 +31,10 @@ module tb_regs;
   localparam logic [31:0] IrqError = 32'h2;
   localparam logic [31:0] IrqAborted = 32'h4;
   localparam logic [31:0] IrqStream = 32'h8;
-  localparam logic [31:0] IrqAll = 32'h1F;
+  localparam logic [31:0] IrqImplemented = 32'hF;
+  localparam int unsigned NumWideCounters = 3;
+  // Distance below the LO wrap at which the wide counters are preloaded
+  localparam int unsigned PreloadMargin = 1000;
 
   logic clk;
   logic rst_n;
@@ -107,6 +110,18 @@ module tb_regs;
   longint unsigned ref_events;
   longint unsigned ref_adds;
   longint unsigned ref_spu_busy[NumSpus];
+  // Counter values as of two edges back, which a read in the next access cycle returns
+  longint unsigned lag_cycles;
+  longint unsigned lag_events;
+  longint unsigned lag_adds;
+  longint unsigned lag_spu_busy[NumSpus];
+  longint unsigned read_cycles;
+  longint unsigned read_events;
+  longint unsigned read_adds;
+  longint unsigned read_spu_busy[NumSpus];
+  logic [31:0] ref_irq_status;
+  logic [31:0] ref_irq_enable;
+  logic reset_seen = 1'b0;
   int unsigned ref_malformed;
   int unsigned ref_layers;
   logic random_traffic;
@@ -123,12 +138,38 @@ module tb_regs;
   endfunction
 
   always @(posedge clk) begin
+    logic write_done;
+    logic [31:0] irq_set;
     cycle++;
     if (start) start_pulses++;
     if (abort) abort_pulses++;
     if (!rst_n) begin
       if (pready !== 1'b0) fail("pready high in reset");
       if (irq !== 1'b0) fail("irq high in reset");
+    end
+    lag_cycles = ref_cycles;
+    lag_events = ref_events;
+    lag_adds = ref_adds;
+    lag_spu_busy = ref_spu_busy;
+
+    // Interrupt state
+    write_done = psel && penable && pready && pwrite && (pstrb == 4'hF);
+    irq_set = {
+      28'd0,
+      (stream_error != '0) || malformed,
+      error && (error_code == ErrAborted),
+      error && (error_code != ErrAborted),
+      done
+    };
+    if (!rst_n) begin
+      reset_seen = 1'b1;
+      ref_irq_status = '0;
+      ref_irq_enable = '0;
+    end else begin
+      if (write_done && (paddr[11:2] == AddrIrqStatus[11:2])) ref_irq_status &= ~pwdata;
+      ref_irq_status = (ref_irq_status | irq_set) & IrqImplemented;
+      if (write_done && (paddr[11:2] == AddrIrqEnable[11:2]))
+        ref_irq_enable = pwdata & IrqImplemented;
     end
     if (rst_n && busy) begin
       ref_cycles++;
@@ -140,7 +181,7 @@ module tb_regs;
     end
     if (rst_n && malformed) ref_malformed++;
     if (rst_n && layer_done) ref_layers++;
-    if (rst_n && start) begin
+    if (!rst_n || start) begin
       ref_malformed = 0;
       ref_layers = 0;
       ref_cycles = 0;
@@ -152,6 +193,14 @@ module tb_regs;
       $display("FAIL tb_regs: watchdog");
       $fatal(1);
     end
+  end
+
+  // irq_o is a flop that follows IRQ_STATUS and IRQ_ENABLE in the same cycle
+  always @(negedge clk) begin
+    checks++;
+    if (reset_seen && irq !== |(ref_irq_status & ref_irq_enable))
+      fail($sformatf("irq %b with IRQ_STATUS %h IRQ_ENABLE %h", irq, ref_irq_status, ref_irq_enable
+           ));
   end
 
   // SPU traffic, changed at the falling edge
@@ -183,10 +232,11 @@ module tb_regs;
     end
   endtask
 
-  // APB master; pready must be low in the first access cycle and high in the second
-  task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    @(negedge clk);
+  // APB master from a falling edge; pready must be low in the first access cycle and high in
+  // the second. With release_reset the reset is released as the access phase begins.
+  task automatic apb_now(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                         input logic [3:0] strb, input logic release_reset,
+                         output logic [31:0] rdata, output logic err);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -195,7 +245,12 @@ module tb_regs;
     pstrb <= strb;
     @(negedge clk);
     penable <= 1'b1;
+    if (release_reset) rst_n <= 1'b1;
     apply_hook(hook_cycle == 1);
+    read_cycles = lag_cycles;
+    read_events = lag_events;
+    read_adds = lag_adds;
+    read_spu_busy = lag_spu_busy;
     if (pready !== 1'b0) fail($sformatf("pready in first access cycle at %03h", addr));
     @(negedge clk);
     apply_hook(hook_cycle == 2);
@@ -208,6 +263,33 @@ module tb_regs;
     pwrite <= 1'b0;
     pwdata <= $urandom;
     @(negedge clk);
+  endtask
+
+  task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    apb_now(write, addr, data, strb, 1'b0, rdata, err);
+  endtask
+
+  task automatic enter_reset();
+    @(negedge clk);
+    rst_n <= 1'b0;
+    idle_cycles(3);
+  endtask
+
+  // Live reads return the counts of the cycles up to two before the first access cycle
+  task automatic check_live_counters();
+    logic [31:0] value;
+    read_reg(AddrCyclesLo, value);
+    expect_eq("live CYCLES_LO", value, read_cycles[31:0]);
+    read_reg(AddrEventsLo, value);
+    expect_eq("live EVENTS_LO", value, read_events[31:0]);
+    read_reg(AddrAddsLo, value);
+    expect_eq("live ADDS_LO", value, read_adds[31:0]);
+    for (int spu = 0; spu < NumSpus; spu++) begin
+      read_reg(AddrSpuBusy0 + 12'(4 * spu), value);
+      expect_eq($sformatf("live SPU_BUSY%0d", spu), value, read_spu_busy[spu][31:0]);
+    end
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
@@ -286,6 +368,8 @@ module tb_regs;
     longint unsigned high_bound;
     logic [11:0] unmapped[$];
     logic [31:0] seed_value;
+    logic [3:0] partial_strobes[$] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'h8, 4'hE, 4'hC};
+    logic [31:0] latched_hi[NumWideCounters];
 
     seed_value = $urandom(Seed);
     errors = 0;
@@ -331,7 +415,7 @@ module tb_regs;
     penable <= 1'b0;
     rst_n <= 1'b1;
 
-    // Reset values
+    // Reset values, all zero except ID
     check_reg("ID", AddrId, 32'h45534E01);
     check_reg("CTRL", AddrCtrl, 32'h0);
     check_reg("STATUS", AddrStatus, 32'h0);
@@ -343,6 +427,36 @@ module tb_regs;
     check_reg("MALFORMED_ROWS", AddrMalformed, 32'h0);
     check_reg("LAYERS_DONE", AddrLayersDone, 32'h0);
     check_counters("reset");
+    for (int c = 0; c < NumWideCounters; c++) begin
+      check_reg("HI before any LO read", AddrCyclesHi + 12'(8 * c), 32'h0);
+    end
+
+    // Either APB phase may fall in the first cycle after reset. The access phase first, with
+    // its setup phase in the last reset cycle, then the setup phase, then a START.
+    write_reg(AddrChainBase, 32'h0000_5550);
+    write_reg(AddrIrqEnable, IrqImplemented);
+    enter_reset();
+    apb_now(1'b0, AddrChainBase, 32'h0, 4'h0, 1'b1, value, err);
+    checks += 2;
+    if (err !== 1'b0) fail("pslverr on a read in the first cycle after reset");
+    if (value !== 32'h0) fail($sformatf("CHAIN_BASE %08h in the first cycle after reset", value));
+    enter_reset();
+    rst_n <= 1'b1;
+    apb_now(1'b1, AddrChainBase, 32'h0000_6660, 4'hF, 1'b0, value, err);
+    checks++;
+    if (err !== 1'b0) fail("pslverr on a write in the first cycle after reset");
+    check_reg("CHAIN_BASE written in the first cycle after reset", AddrChainBase, 32'h0000_6660);
+    check_reg("IRQ_ENABLE after reset", AddrIrqEnable, 32'h0);
+    enter_reset();
+    pulses_before = start_pulses;
+    apb_now(1'b1, AddrCtrl, 32'h1, 4'hF, 1'b1, value, err);
+    checks += 2;
+    if (err !== 1'b0) fail("pslverr on START in the first cycle after reset");
+    if (start_pulses != pulses_before + 1) fail("START in the first cycle after reset ignored");
+    enter_reset();
+    rst_n <= 1'b1;
+    start_pulses = 0;
+    check_reg("CHAIN_BASE after reset", AddrChainBase, 32'h0);
     checks++;
     if (irq !== 1'b0) fail("irq after reset");
 
@@ -380,17 +494,24 @@ module tb_regs;
     checks++;
     if (chain_base !== 32'h1234_5670) fail("chain base output");
     write_reg(AddrIrqEnable, 32'hFFFF_FFFF);
-    check_reg("IRQ_ENABLE", AddrIrqEnable, IrqAll);
+    check_reg("IRQ_ENABLE reserved bits", AddrIrqEnable, IrqImplemented);
     write_reg(AddrIrqEnable, 32'h0000_0005);
     check_reg("IRQ_ENABLE", AddrIrqEnable, 32'h5);
 
-    // Partial strobes write nothing
-    apb(1'b1, AddrChainBase, 32'hABCD_EF00, 4'h3, value, err);
-    check_reg("CHAIN_BASE after partial write", AddrChainBase, 32'h1234_5670);
+    // Partial strobes write nothing and answer with pslverr
+    foreach (partial_strobes[i]) begin
+      apb(1'b1, AddrChainBase, 32'hABCD_EF00, partial_strobes[i], value, err);
+      checks++;
+      if (err !== 1'b1) fail($sformatf("no pslverr on a write with pstrb %h", partial_strobes[i]));
+    end
+    check_reg("CHAIN_BASE after partial writes", AddrChainBase, 32'h1234_5670);
     pulses_before = start_pulses;
     apb(1'b1, AddrCtrl, 32'h1, 4'h1, value, err);
-    checks++;
+    checks += 2;
+    if (err !== 1'b1) fail("no pslverr on a partial write to CTRL");
     if (start_pulses != pulses_before) fail("START from a partial write");
+    apb(1'b1, AddrIrqEnable, 32'hF, 4'hE, value, err);
+    check_reg("IRQ_ENABLE after a partial write", AddrIrqEnable, 32'h5);
 
     // Read-only registers ignore writes without an error
     write_reg(AddrId, 32'h0);
@@ -437,6 +558,7 @@ module tb_regs;
     idle_cycles(2);
     check_reg("STATUS flushing", AddrStatus, 32'h7);
     flushing <= 1'b0;
+    check_live_counters();
     idle_cycles(300);
     done <= 1'b1;
     busy <= 1'b0;
@@ -517,6 +639,8 @@ module tb_regs;
     write_reg(AddrChainBase, 32'h0000_2000);
     checks++;
     if (chain_base !== 32'h0000_2000) fail("chain base register");
+    check_reg("CHAIN_BASE written while busy", AddrChainBase, 32'h0000_2000);
+    check_live_counters();
     write_reg(AddrCtrl, 32'h3);
     checks++;
     if (abort_pulses != 1 || start_pulses != 2) fail("both bits while busy did not abort only");
@@ -537,7 +661,7 @@ module tb_regs;
     check_reg("ERR_CODE aborted", AddrErrCode, 32'd7);
     check_reg("IRQ_STATUS aborted", AddrIrqStatus, IrqError | IrqAborted | IrqStream);
     check_counters("aborted chain");
-    write_reg(AddrIrqStatus, IrqAll);
+    write_reg(AddrIrqStatus, 32'hFFFF_FFFF);
 
     // Each error code reaches ERR_CODE and the matching interrupt bit
     for (int code = 1; code <= 7; code++) begin
@@ -555,8 +679,37 @@ module tb_regs;
       check_reg($sformatf("ERR_ADDR %0d", code), AddrErrAddr, value);
       check_reg($sformatf("IRQ_STATUS code %0d", code), AddrIrqStatus,
                 code == 7 ? IrqAborted : IrqError);
-      write_reg(AddrIrqStatus, IrqAll);
+      write_reg(AddrIrqStatus, 32'hFFFF_FFFF);
     end
+
+    // Every HI word is latched by its LO read. The LO words are preloaded just below the wrap,
+    // so that a short busy phase carries all three, and the HI words read before and after a
+    // new LO read show the latched and then the current high word.
+    write_reg(AddrCtrl, 32'h1);
+    idle_cycles(2);
+    dut.wide_lo_q[0] = 32'hFFFF_FFFF - PreloadMargin;
+    dut.wide_lo_q[1] = 32'hFFFF_FFFF - PreloadMargin;
+    dut.wide_lo_q[2] = 32'hFFFF_FFFF - PreloadMargin;
+    ref_cycles[31:0] = 32'hFFFF_FFFF - PreloadMargin;
+    ref_events[31:0] = 32'hFFFF_FFFF - PreloadMargin;
+    ref_adds[31:0]   = 32'hFFFF_FFFF - PreloadMargin;
+    for (int c = 0; c < NumWideCounters; c++) begin
+      read_reg(AddrCyclesLo + 12'(8 * c), value);
+      read_reg(AddrCyclesHi + 12'(8 * c), latched_hi[c]);
+    end
+    max_adds = 1'b1;
+    busy <= 1'b1;
+    idle_cycles(PreloadMargin + 100);
+    busy <= 1'b0;
+    max_adds = 1'b0;
+    idle_cycles(4);
+    checks++;
+    if (ref_cycles[63:32] == 0 || ref_events[63:32] == 0 || ref_adds[63:32] == 0)
+      fail("a preloaded counter did not carry");
+    for (int c = 0; c < NumWideCounters; c++) begin
+      check_reg("HI as latched before the carry", AddrCyclesHi + 12'(8 * c), latched_hi[c]);
+    end
+    check_counters("preloaded");
 
     // LO reads latch HI: carry ADDS into its high word, read LO, clear with START, read HI
     write_reg(AddrCtrl, 32'h1);
