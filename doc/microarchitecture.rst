@@ -38,6 +38,16 @@ after the request. A read and a write of the same address in the same cycle
 of an ``esn_ram_1r1w`` is never allowed, because a macro does not define the
 read data then; a bound checker asserts it.
 
+Queues of a few entries are ``esn_fifo`` instances (parameters ``entry_t``
+and ``Depth``, any depth from 1). The entries are flops and the head is shown
+at the output (first-word fall-through), so an entry pushed in one cycle can
+be popped from the next cycle on. There is no path from the push data to the
+head, which keeps the head a flop behind the read-pointer mux. A push needs
+room (``full_o`` low), even in a cycle that pops, and a pop needs an entry.
+``clear_i`` empties the queue like a reset. The bound checker asserts both
+handshake rules, the occupancy bounds and the data order against a queue
+model.
+
 Global control
 --------------
 

@@ -1,0 +1,2 @@
+rtl/esn_fifo.sv
+rtl/checkers/esn_fifo_chk.sv
