@@ -17,7 +17,7 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit testbenches: dv/unit/<name>/tb_<name>.sv with a files.f beside it
 UNITS := $(notdir $(wildcard dv/unit/*))
-.PHONY: all lint elab test unit clean
+.PHONY: all lint elab test unit mutants clean
 
 # Reference model and top-level testbench rules
 -include dv/model/model.mk
@@ -49,6 +49,10 @@ test:
 	  $(MAKE) --no-print-directory model-check || status=1; \
 	  $(MAKE) --no-print-directory test-top || status=1; \
 	  exit $$status
+
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the sources
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,265 @@
+"""Draw one-line RTL mutants into mutants.tsv, or run each against its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import hashlib
+import os
+import pathlib
+import random
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "file", "kind", "test", "ci", "status", "old", "new", "note"]
+HEADER = (
+    "# Deliberate test bugs. Each row is applied to a copy of the sources by `make mutants`,\n"
+    "# never to the product. Rows are located by their old text, not by line number.\n"
+)
+
+# Simulation models and the package carry no logic of their own
+SKIP_FILES = {"esn_pkg.sv", "esn_ram_1p.sv", "esn_ram_1r1w.sv", "esn_sync_reset.sv"}
+TOP_TEST = "tb-top_smoke"
+
+SKIP_LINE = re.compile(
+    r"^(//|module|endmodule|import|input|output|inout|logic|wire|reg|bit|int|"
+    r"localparam|parameter|typedef|genvar|for \(genvar|[a-z_]+_t\s)"
+)
+CONTROL_WORDS = re.compile(
+    r"state|valid|ready|_en\b|enable|flush|clear|abort|count|ptr|pointer|busy|done|start|"
+    r"last|full|empty|stall|fire|pending|idle|credit|head|tail|pop|push|req|ack|grant|accept|"
+    r"advance|release|_ptr|^if\b|^end else if\b"
+)
+
+# Fault operators, in a fixed order. Each is a pattern and its replacement.
+OPERATORS = [
+    ("==", r"==", "!="),
+    ("!=", r"!=", "=="),
+    ("&&", r"&&", "||"),
+    ("||", r"\|\|", "&&"),
+    ("&", r"(?<=\s)&(?=\s)", "|"),
+    ("|", r"(?<=\s)\|(?=\s)", "&"),
+    ("^", r"(?<=\s)\^(?=\s)", "|"),
+    ("+", r"(?<=\s)\+(?=\s)", "-"),
+    ("-", r"(?<=\s)-(?=\s)", "+"),
+    ("<", r"(?<=\s)<(?=\s)", "<="),
+    ("<=", r"(?<=\s)<=(?=\s)", "<"),
+    (">", r"(?<=\s)>(?=\s)", ">="),
+    (">=", r"(?<=\s)>=(?=\s)", ">"),
+    ("1'b1", r"\b1'b1\b", "1'b0"),
+    ("1'b0", r"\b1'b0\b", "1'b1"),
+    ("'1", r"(?<![\w'])'1\b", "'0"),
+    ("'0", r"(?<![\w'])'0\b", "'1"),
+    ("!x", r"!(?!=)", ""),
+    ("~x", r"~(?!\^)", ""),
+]
+NONBLOCKING = re.compile(r"^[\w\[\]\.:+\-*' ]+?\s<=\s")
+IF_HEAD = re.compile(r"^(end else if|if) \(")
+
+
+def rtl_files():
+    listed = (ROOT / "rtl" / "esn_mem.f").read_text().split("\n")
+    names = [line.split("#")[0].strip() for line in listed]
+    return [name for name in names if name and pathlib.Path(name).name not in SKIP_FILES]
+
+
+def unit_test(path):
+    # The smallest unit testbench that compiles the file, else a short top-level test
+    best = None
+    for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
+        entries = [line.split("#")[0].strip() for line in files.read_text().split("\n")]
+        if path in entries and (best is None or len(entries) < best[0]):
+            best = (len(entries), "unit-" + files.parent.name)
+    return best[1] if best else TOP_TEST
+
+
+def invert_condition(text):
+    head = IF_HEAD.match(text)
+    if not head:
+        return None
+    depth = 0
+    for i in range(head.end() - 1, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[i], 0)
+        if depth == 0:
+            return text[: head.end()] + "!(" + text[head.end() : i] + ")" + text[i:]
+    return None
+
+
+def faults(text):
+    found = []
+    skip_first_le = bool(NONBLOCKING.match(text))
+    for name, pattern, replacement in OPERATORS:
+        for number, match in enumerate(re.finditer(pattern, text)):
+            if name == "<=" and skip_first_le and number == 0:
+                continue
+            found.append(text[: match.start()] + replacement + text[match.end() :])
+    inverted = invert_condition(text)
+    if inverted:
+        found.append(inverted)
+    return found
+
+
+def candidates():
+    # Lines inside reset branches are left out because the clear path reloads those flops
+    pool = []
+    for path in rtl_files():
+        lines = [line.strip() for line in (ROOT / path).read_text().split("\n")]
+        in_reset = False
+        for text in lines:
+            if re.match(r"^if \(!rst_ni\)", text):
+                in_reset = True
+                continue
+            if in_reset:
+                in_reset = not text.startswith("end")
+                continue
+            if not text or SKIP_LINE.match(text) or lines.count(text) != 1 or not faults(text):
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            pool.append((path, kind, text))
+    return pool
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = [line for line in TABLE.read_text().split("\n") if line and not line.startswith("#")]
+    return list(csv.DictReader(rows, delimiter="\t", quoting=csv.QUOTE_NONE))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as out:
+        out.write(HEADER)
+        writer = csv.DictWriter(out, COLUMNS, delimiter="\t", quoting=csv.QUOTE_NONE,
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    # The seed word fixes the draw: it is stretched with SHA-256 into shuf's random source
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    active = [row for row in rows if row["status"] not in ("no-build", "line-gone")]
+    pool = [entry for entry in candidates() if entry[::2] not in taken]
+    source = b"".join(hashlib.sha256(f"{args.seed}:{i}".encode()).digest() for i in range(32768))
+    chooser = random.Random(args.seed)
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    with tempfile.NamedTemporaryFile() as random_source:
+        random_source.write(source)
+        random_source.flush()
+        for kind in ("control", "data"):
+            wanted = args.per_kind - sum(row["kind"] == kind for row in active)
+            lines = ["\t".join(entry) for entry in pool if entry[1] == kind]
+            drawn = subprocess.run(
+                ["shuf", "-n", str(max(wanted, 0)), "--random-source=" + random_source.name],
+                input="\n".join(lines) + "\n", capture_output=True, text=True, check=True,
+            ).stdout.split("\n")
+            for line in filter(None, drawn):
+                path, kind, old = line.split("\t")
+                test = unit_test(path)
+                rows.append({
+                    "id": f"m{next_id:02d}", "file": path, "kind": kind, "test": test,
+                    "ci": "yes" if test.startswith("unit-") else "no", "status": "drawn",
+                    "old": old, "new": chooser.choice(faults(old)), "note": "",
+                })
+                next_id += 1
+    write_table(rows)
+
+
+def locate(source, row):
+    # The named file first, then any RTL file the line may have moved to
+    for path in [source / row["file"]] + sorted((source / "rtl").glob("*.sv")):
+        lines = path.read_text().split("\n") if path.exists() else []
+        hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(hits) == 1:
+            return path, lines, hits[0]
+        if hits:
+            return None
+    return None
+
+
+def run_one(row, build, limit):
+    work = build / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    source = work / "src"
+    for part in ("rtl", "dv", "include", "Makefile"):
+        copy = shutil.copytree if (ROOT / part).is_dir() else shutil.copy
+        copy(ROOT / part, source / part)
+    found = locate(source, row)
+    if not found:
+        return "line-gone", 0
+    path, lines, index = found
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines))
+
+    start = time.time()
+    command = ["make", "-C", str(source), "BUILD=" + str(work / "build"), "JOBS=1", row["test"]]
+    with (work / "run.log").open("w") as log:
+        try:
+            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=limit).returncode
+        except subprocess.TimeoutExpired:
+            return "timeout", time.time() - start
+    seconds = time.time() - start
+    text = (work / "run.log").read_text(errors="replace")
+    binary = (work / "build" / "tb" / "tb_esn_mem" if row["test"].startswith("tb-")
+              else work / "build" / "unit" / row["test"][5:] / ("tb_" + row["test"][5:]))
+    if status == 0:
+        return "survived", seconds
+    if not binary.exists():
+        return "no-build", seconds
+    # A kill is the testbench's own verdict: a FAIL line (mismatch or cycle watchdog) or an
+    # assertion message from SystemVerilog source. A crash or a simulator error is not one.
+    if re.search(r"^FAIL |^\[.*\] .*FAIL|^%Error: \S+\.sv:\d+:(?!.*converge)", text, re.M):
+        return "killed", seconds
+    return "error", seconds
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.ci or row["ci"] == "yes"]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = pool.map(lambda row: (row, *run_one(row, build, args.timeout)), rows)
+        for row, result, seconds in results:
+            # A survivor is acceptable only if the table records it as equivalent or waived
+            good = result == "killed" or (result == "survived"
+                                          and row["status"] in ("equivalent", "waived"))
+            passed += good
+            failed += not good
+            print(f"{row['id']} {row['test']:<18} {result:<9} {seconds:5.0f} s  "
+                  f"{row['file']}: {row['new']}", flush=True)
+    print(f"mutants: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw", help="add rows until each kind has PER_KIND live rows")
+    drawing.add_argument("--seed", required=True)
+    drawing.add_argument("--per-kind", type=int, default=15)
+    running = commands.add_parser("run", help="apply each row to a copy and run its test")
+    running.add_argument("--build", required=True)
+    running.add_argument("--jobs", type=int, default=2)
+    running.add_argument("--timeout", type=int, default=900)
+    running.add_argument("--ci", action="store_true", help="only rows marked for CI")
+    running.add_argument("--only", help="comma-separated row ids")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
