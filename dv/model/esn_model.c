@@ -546,53 +546,70 @@ static void run_tile(layer_state *state, uint32_t first_block, uint32_t blocks, 
   }
 }
 
-static void write_outputs(layer_state *state, esn_area_list *written) {
-  const esn_descriptor *desc = &state->desc;
-  uint32_t width = desc->out_code_width;
-  uint32_t region_bytes = (state->out_dir_beats + state->out_height * state->out_packet_bound) * BEAT;
-  uint8_t *directory = (uint8_t *)malloc(state->out_dir_beats * BEAT);
+/* Directory and packets of one spike region, returns the beats written from its start */
+uint32_t esn_write_region(esn_image *image, uint32_t region, uint32_t height, uint32_t width,
+                          uint32_t code_width, esn_row_bits row_bits, void *context) {
+  uint32_t dir_beats = ceil_div(height, 4u);
+  uint32_t offset = dir_beats;
+  uint8_t directory[MAX_SIZE / 4u * BEAT];
   uint8_t packet[BEAT * 130];
   uint32_t columns[MAX_SIZE], codewords[MAX_SIZE];
+  memset(directory, 0, sizeof directory);
+
+  for (uint32_t row = 0; row < height; row++) {
+    uint32_t bit = 0;
+    memset(packet, 0, sizeof packet);
+    for (uint32_t lane = 0; lane < LANES; lane++) {
+      const uint64_t *bits = row_bits(context, row, lane);
+      uint32_t spikes = 0;
+      for (uint32_t column = 0; column < width; column++)
+        if ((bits[column >> 6] >> (column & 63u)) & 1u) columns[spikes++] = column;
+      uint32_t count = esn_encode_channel(columns, spikes, code_width, codewords, MAX_SIZE);
+      packet[lane] = (uint8_t)count;
+      for (uint32_t index = 0; index < count; index++, bit += code_width)
+        esn_put_bits(packet + BEAT, bit, code_width, codewords[index]);
+    }
+    uint32_t length = 1u + ceil_div(bit, 128u);
+    esn_image_write(image, region + offset * BEAT, packet, length * BEAT);
+    uint32_t entry = offset | length << 24;
+    directory[4u * row] = (uint8_t)entry;
+    directory[4u * row + 1u] = (uint8_t)(entry >> 8);
+    directory[4u * row + 2u] = (uint8_t)(entry >> 16);
+    directory[4u * row + 3u] = (uint8_t)(entry >> 24);
+    offset += length;
+  }
+
+  esn_image_write(image, region, directory, dir_beats * BEAT);
+  return offset;
+}
+
+typedef struct {
+  layer_state *state;
+  uint32_t t;
+  uint32_t block;
+} output_region;
+
+static const uint64_t *output_row_bits(void *context, uint32_t row, uint32_t lane) {
+  output_region *output = (output_region *)context;
+  return out_row_bits(output->state, output->t, output->block, row, lane);
+}
+
+static void write_outputs(layer_state *state, esn_area_list *written) {
+  const esn_descriptor *desc = &state->desc;
+  uint32_t region_bytes = (state->out_dir_beats + state->out_height * state->out_packet_bound) * BEAT;
 
   for (uint32_t t = 0; t < desc->timesteps; t++) {
     for (uint32_t block = 0; block < state->out_blocks; block++) {
       uint32_t region = desc->out_base + t * desc->out_t_stride + block * desc->out_ob_stride;
-      uint32_t offset = state->out_dir_beats;
-      memset(directory, 0, state->out_dir_beats * BEAT);
+      output_region source = {state, t, block};
       esn_area_add(written, ESN_AREA_OUTPUT, state->layer, (int)t, (int)block, region, region_bytes,
                    state->out_height);
-
-      for (uint32_t row = 0; row < state->out_height; row++) {
-        uint32_t bit = 0;
-        memset(packet, 0, sizeof packet);
-        for (uint32_t lane = 0; lane < LANES; lane++) {
-          const uint64_t *bits = out_row_bits(state, t, block, row, lane);
-          uint32_t spikes = 0;
-          for (uint32_t column = 0; column < state->out_width; column++)
-            if ((bits[column >> 6] >> (column & 63u)) & 1u) columns[spikes++] = column;
-          uint32_t count = esn_encode_channel(columns, spikes, width, codewords, MAX_SIZE);
-          packet[lane] = (uint8_t)count;
-          for (uint32_t index = 0; index < count; index++, bit += width)
-            esn_put_bits(packet + BEAT, bit, width, codewords[index]);
-        }
-        uint32_t length = 1u + ceil_div(bit, 128u);
-        esn_image_write(state->image, region + offset * BEAT, packet, length * BEAT);
-        for (uint32_t beat = 0; beat < length; beat++)
-          access_beat(state, ESN_ACCESS_OUTPUT, region + (offset + beat) * BEAT, 1);
-        uint32_t entry = offset | length << 24;
-        directory[4u * row] = (uint8_t)entry;
-        directory[4u * row + 1u] = (uint8_t)(entry >> 8);
-        directory[4u * row + 2u] = (uint8_t)(entry >> 16);
-        directory[4u * row + 3u] = (uint8_t)(entry >> 24);
-        offset += length;
-      }
-
-      esn_image_write(state->image, region, directory, state->out_dir_beats * BEAT);
-      for (uint32_t beat = 0; beat < state->out_dir_beats; beat++)
+      uint32_t beats = esn_write_region(state->image, region, state->out_height, state->out_width,
+                                        desc->out_code_width, output_row_bits, &source);
+      for (uint32_t beat = 0; beat < beats; beat++)
         access_beat(state, ESN_ACCESS_OUTPUT, region + beat * BEAT, 1);
     }
   }
-  free(directory);
 
   if (desc->write_membranes) {
     for (uint32_t block = 0; block < state->out_blocks; block++) {

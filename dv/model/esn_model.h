@@ -100,6 +100,12 @@ int32_t esn_lif_step(int32_t v0, int32_t current, uint32_t leak, int32_t thresho
                      int reset_subtract, int *spike);
 int32_t esn_sat(int64_t value, uint32_t bits);
 
+/* Spike region writer, shared by the layer outputs and the event binner. row_bits returns the
+   128 column bits of one channel row. */
+typedef const uint64_t *(*esn_row_bits)(void *context, uint32_t row, uint32_t channel);
+uint32_t esn_write_region(esn_image *image, uint32_t region, uint32_t height, uint32_t width,
+                          uint32_t code_width, esn_row_bits row_bits, void *context);
+
 /* Areas of memory, for comparison and for naming a byte in reports */
 
 enum {
@@ -214,6 +220,13 @@ typedef struct {
 int esn_scenario_generate(const char *spec, uint32_t seed, esn_image *image,
                           esn_scenario *scenario);
 void esn_scenario_free(esn_scenario *scenario);
+
+/* Testbench state behind the DPI functions, shared with the esn_sensor functions */
+
+esn_image *esn_dpi_live_image(void);
+const esn_scenario *esn_dpi_scenario(void);
+uint32_t esn_expect_result_reg(const esn_model_result *result, uint32_t chain_base, uint32_t offset,
+                               int *known);
 
 /* Comparison of a written memory against the expectation */
 
