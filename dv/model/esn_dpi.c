@@ -42,6 +42,10 @@ static esn_image *live_image(void) {
   return bench.live;
 }
 
+esn_image *esn_dpi_live_image(void) { return live_image(); }
+
+const esn_scenario *esn_dpi_scenario(void) { return &bench.scenario; }
+
 /* Memory */
 
 void esn_mem_read_beat(unsigned int addr, uint32_t *data) {
@@ -171,11 +175,11 @@ unsigned int esn_scenario_fault_beat(void) { return bench.fault.active ? bench.f
 
 /* Expected registers */
 
-unsigned int esn_expect_reg(unsigned int offset, int *known) {
-  const esn_model_result *result = &bench.result;
+uint32_t esn_expect_result_reg(const esn_model_result *result, uint32_t chain_base, uint32_t offset,
+                               int *known) {
   uint32_t code = result->err_code;
   uint32_t value = 0;
-  *known = bench.expected && !bench.model_status;
+  *known = 1;
   switch (offset & 0xFFCu) {
     case 0x000: value = 0x45534E01u; break;
     case 0x008:
@@ -187,7 +191,7 @@ unsigned int esn_expect_reg(unsigned int offset, int *known) {
               (result->stream_err ? 8u : 0u);
       *known &= result->known_stream;
       break;
-    case 0x014: value = bench.scenario.chain_base; break;
+    case 0x014: value = chain_base; break;
     case 0x018: value = code; break;
     case 0x01C:
       value = result->err_addr;
@@ -216,6 +220,12 @@ unsigned int esn_expect_reg(unsigned int offset, int *known) {
       break;
     default: *known = 0; break;
   }
+  return *known ? value : 0u;
+}
+
+unsigned int esn_expect_reg(unsigned int offset, int *known) {
+  uint32_t value = esn_expect_result_reg(&bench.result, bench.scenario.chain_base, offset, known);
+  if (!bench.expected || bench.model_status) *known = 0;
   return *known ? value : 0u;
 }
 
