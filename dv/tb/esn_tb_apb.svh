@@ -1,5 +1,5 @@
-// APB master and reset tasks of the top-level testbenches. The including module declares clk_i,
-// rst_ni, the apb_* port signals and ResetCycles.
+// APB master and reset tasks of the top-level testbenches. The including module includes
+// esn_tb_ports.svh first and declares ResetCycles.
 
   localparam realtime DriveSkew = 0.05ns;
   localparam int unsigned ApbWaitLimit = 64;
