@@ -19,9 +19,10 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 .PHONY: all lint elab test unit clean
 
-# Reference model and top-level testbench rules
+# Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+-include dv/tb/sensor.mk
 
 all: lint elab test
 
