@@ -246,6 +246,25 @@ def check_case(binary, workdir, rng, number):
     return not problems, len(windows), len(takes)
 
 
+def check_example(binary, workdir):
+    """The window example of the interface: L = 100 and a window opened at 4,294,967,250"""
+    script = os.path.join(workdir, "example.txt")
+    image = os.path.join(workdir, "example.img")
+    words = [event(4294967250, 1, 0, 0), event(30, 2, 0, 1), event(60, 3, 1, 0), event(4294967200, 4, 1, 1)]
+    with open(script, "w") as handle:
+        handle.write("enable 100 8 2 1 3 100000 200000 40\n")
+        handle.writelines("word %x\n" % word for word in words)
+        handle.write("take 0 %s\n" % image)
+    run = subprocess.run([binary, script], capture_output=True, text=True)
+    memory, _ = Memory.load(image) if run.returncode == 0 else (None, None)
+    spikes, _ = decode_region_strict(memory, 0x100000, 2, 8, 3) if memory else (None, None)
+    ok = run.returncode == 0 and "counters 3 1 0 1 1" in run.stdout and spikes is not None \
+        and spikes[0, 0, 1] and spikes[1, 0, 2] and np.count_nonzero(spikes) == 2
+    if not ok:
+        print("interface example: model output\n%s" % run.stdout)
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--model", required=True, help="esn_binner binary")
@@ -257,14 +276,16 @@ def main():
     failures = []
     total_windows = total_inferences = 0
     with tempfile.TemporaryDirectory() as workdir:
+        if not check_example(arguments.model, workdir):
+            failures.append("interface example")
         for number in range(arguments.cases):
             ok, windows, inferences = check_case(arguments.model, workdir, rng, number)
             total_windows += windows
             total_inferences += inferences
             if not ok:
-                failures.append(str(number))
+                failures.append("case %d" % number)
 
-    verdict = "FAIL (cases %s)" % ", ".join(failures) if failures else "PASS"
+    verdict = "FAIL (%s)" % ", ".join(failures) if failures else "PASS"
     print("binner crosscheck: %d windows and %d inferences compared against NumPy, %s" %
           (total_windows, total_inferences, verdict))
     return 1 if failures or not total_inferences else 0
