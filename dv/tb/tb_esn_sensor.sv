@@ -7,6 +7,7 @@ module tb_esn_sensor;
   localparam int unsigned IdleMargin = 4;
   localparam int unsigned SweepLimit = 9000;
   localparam int unsigned SettleCycles = 2000;
+  localparam int unsigned StartLatency = 64;
   localparam int unsigned ChainCount = 3;
   localparam int unsigned ApbChain = 2;
   localparam int unsigned MaxClasses = 512;
@@ -171,7 +172,6 @@ module tb_esn_sensor;
   bit stream_pause;
   bit stream_abandon;
   bit stream_busy;
-  bit stream_finished;
   longint unsigned last_accept_cycle;
   longint unsigned held_cycles;
   longint unsigned words_accepted;
@@ -453,6 +453,7 @@ module tb_esn_sensor;
   task automatic enable_binner();
     logic [31:0] status;
     int unsigned waited = 0;
+    if (chain_running) tb_error("the binner is enabled while a chain runs, the model cannot follow");
     esn_sensor_rebase();
     bus_write(RegBinCtrl, BinEnable);
     esn_sensor_enable(window);
@@ -483,7 +484,9 @@ module tb_esn_sensor;
     int unsigned quiet = 0;
     while (quiet < SettleCycles) begin
       @(posedge clk_i);
-      if (chain_running || esn_sensor_pending() != 0 || aer_tvalid) quiet = 0;
+      if (chain_running || esn_sensor_pending() != 0 || aer_tvalid
+          || (idle_cycles != 0 && esn_sensor_window_open() != 0))
+        quiet = 0;
       else quiet++;
     end
   endtask
@@ -574,11 +577,16 @@ module tb_esn_sensor;
         stream_pause = 1'b1;
         while (aer_tvalid) @(posedge clk_i);
         bus_write(RegBinCtrl, '0);
+
+        // A request served just before the write shows its descriptor read some cycles later,
+        // so the model drops its waiting inferences only after that
+        repeat (StartLatency) @(posedge clk_i);
         esn_sensor_discard();
         repeat (2) @(posedge clk_i);
         if (aer_tready) tb_error("s_axis_aer_tready high after ENABLE was cleared");
+        bus_write(RegBinWindow, window + 1);
+        bus_expect(RegBinWindow, window + 1, '1, "BIN_WINDOW written while disabled");
         bus_write(RegBinWindow, window);
-        bus_expect(RegBinWindow, window, '1, "BIN_WINDOW written while disabled");
         wait_chains_done();
         check_binner_idle("after disable", 1'b0);
         enable_binner();
