@@ -435,8 +435,10 @@ Offset  Name                  Type  Reset         Meaning
 ======  ====================  ====  ============  ===============================
 
 The binner registers and ``IRQ_STATUS.CLASS`` exist only in ``esn_sensor``.
-In ``esn_mem`` the range 0x100 to 0x13F is unmapped, and bit 4 of
-``IRQ_STATUS`` and ``IRQ_ENABLE`` is reserved like bits 31:5.
+There every word from 0x100 to 0x13F is mapped and answers without
+``pslverr``, and the binner section gives the meaning of each word. In
+``esn_mem`` the range is unmapped, and bit 4 of ``IRQ_STATUS`` and
+``IRQ_ENABLE`` is reserved like bits 31:5.
 
 Control
 ~~~~~~~

@@ -263,3 +263,31 @@ Counters
 Each SPU reports per cycle the events its launch emitted (0 to 3), the
 synaptic adds its accumulator performed (0 to 64), whether it holds an
 unfinished pair, and stream errors. ``esn_regs`` sums them.
+
+The sums and busy flags are registered once before they are added, so every
+counter lags its source by the same two cycles. A 64-bit counter adds into
+its low word and carries into the high word one cycle later. A ``LO`` read
+latches the high word together with the pending carry, so the pair always
+forms one value.
+
+Binner register window
+----------------------
+
+``esn_regs`` and ``esn_core`` take a parameter ``HasBinner`` (0 by default).
+With it set, the words from 0x100 to 0x13F are mapped and passed to the
+binner through the ports below, and ``IRQ_STATUS.CLASS`` is implemented.
+With it clear the window is unmapped and the bit is reserved. ``esn_mem``
+leaves the outputs open and ties the inputs to zero.
+
+=====================  ===  =====  ============================================
+Port of ``esn_core``   Dir  Width  Meaning
+=====================  ===  =====  ============================================
+``regs_bin_write_o``   out  1      pulse in the pready cycle of a whole-word
+                                   write to the window
+``regs_bin_index_o``   out  4      word index in the window (``paddr[5:2]``)
+``regs_bin_wdata_o``   out  32     write data
+``bin_regs_rdata_i``   in   32     the word at ``regs_bin_index_o``,
+                                   combinational, taken in the first access
+                                   cycle
+``bin_regs_class_i``   in   1      pulse that sets ``IRQ_STATUS.CLASS``
+=====================  ===  =====  ============================================

@@ -1,7 +1,9 @@
 // Engine core: sequencer, scheduler, DMA, buffers and the four output-channel groups
 module esn_core
   import esn_pkg::*;
-(
+#(
+    parameter bit HasBinner = 1'b0
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     // APB slave
@@ -15,6 +17,12 @@ module esn_core
     output logic  [31:0] apb_prdata_o,
     output logic         apb_pslverr_o,
     output logic         irq_o,
+    // Binner register window
+    output logic         regs_bin_write_o,
+    output logic  [ 3:0] regs_bin_index_o,
+    output logic  [31:0] regs_bin_wdata_o,
+    input  logic  [31:0] bin_regs_rdata_i,
+    input  logic         bin_regs_class_i,
     // AXI4 master
     output logic  [ 3:0] m_axi_arid_o,
     output addr_t        m_axi_araddr_o,
@@ -145,7 +153,9 @@ module esn_core
   logic [NumSpus-1:0] spu_regs_busy;
   logic [NumSpus-1:0] spu_regs_stream_error;
 
-  esn_regs u_regs (
+  esn_regs #(
+      .HasBinner(HasBinner)
+  ) u_regs (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .apb_psel_i               (apb_psel_i),
@@ -172,7 +182,12 @@ module esn_core
       .spu_regs_stream_error_i  (spu_regs_stream_error),
       .spu_regs_events_i        (spu_regs_events),
       .spu_regs_adds_i          (spu_regs_adds),
-      .spu_regs_busy_i          (spu_regs_busy)
+      .spu_regs_busy_i          (spu_regs_busy),
+      .regs_bin_write_o         (regs_bin_write_o),
+      .regs_bin_index_o         (regs_bin_index_o),
+      .regs_bin_wdata_o         (regs_bin_wdata_o),
+      .bin_regs_rdata_i         (bin_regs_rdata_i),
+      .bin_regs_class_i         (bin_regs_class_i)
   );
 
   esn_seq u_seq (

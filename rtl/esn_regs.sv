@@ -2,10 +2,13 @@
 // captured in the first access cycle and presented with pready in the
 // second, and writes take effect in the pready cycle. The 64-bit counters
 // are kept as two words with a registered carry, and reading a LO word
-// latches the matching HI word.
+// latches the matching HI word. With HasBinner the window at 0x100 to
+// 0x13F is passed to the binner, which decodes its own words.
 module esn_regs
   import esn_pkg::*;
-(
+#(
+    parameter bit HasBinner = 1'b0
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         apb_psel_i,
@@ -32,7 +35,12 @@ module esn_regs
     input  logic      [NumSpus-1:0]      spu_regs_stream_error_i,
     input  logic      [NumSpus-1:0][1:0] spu_regs_events_i,
     input  logic      [NumSpus-1:0][6:0] spu_regs_adds_i,
-    input  logic      [NumSpus-1:0]      spu_regs_busy_i
+    input  logic      [NumSpus-1:0]      spu_regs_busy_i,
+    output logic                         regs_bin_write_o,
+    output logic      [        3:0]      regs_bin_index_o,
+    output logic      [       31:0]      regs_bin_wdata_o,
+    input  logic      [       31:0]      bin_regs_rdata_i,
+    input  logic                         bin_regs_class_i
 );
 
   // Word offsets
@@ -53,14 +61,15 @@ module esn_regs
   localparam logic [9:0] RegAddsLo = 10'h010;
   localparam logic [9:0] RegAddsHi = 10'h011;
   localparam logic [9:0] RegSpuBusyFirst = 10'h018;
+  localparam logic [9:0] RegBinnerFirst = 10'h040;
 
   localparam int unsigned IrqBits = 5;
   localparam int unsigned IrqDone = 0;
   localparam int unsigned IrqError = 1;
   localparam int unsigned IrqAborted = 2;
   localparam int unsigned IrqStream = 3;
-  // Bit 4 (CLASS) belongs to the sensor top and is reserved here
-  localparam logic [IrqBits-1:0] IrqImplemented = 5'h0F;
+  localparam int unsigned IrqClass = 4;
+  localparam logic [IrqBits-1:0] IrqImplemented = HasBinner ? 5'h1F : 5'h0F;
 
   // Counters that are 64 bits wide: cycles, events, adds
   localparam int unsigned NumWideCounters = 3;
@@ -76,6 +85,7 @@ module esn_regs
   logic pslverr_q;
   logic [9:0] word;
   logic word_mapped;
+  logic binner_window;
   logic write_fire;
   logic write_partial;
   logic write_ctrl;
@@ -156,6 +166,7 @@ module esn_regs
     irq_set[IrqError] = seq_regs_error_i && (seq_regs_error_code_i != ErrAborted);
     irq_set[IrqAborted] = seq_regs_error_i && (seq_regs_error_code_i == ErrAborted);
     irq_set[IrqStream] = stream_event;
+    irq_set[IrqClass] = bin_regs_class_i;
     irq_clear = '0;
     if (write_fire && (word == RegIrqStatus)) begin
       irq_clear = apb_pwdata_i[IrqBits-1:0];
@@ -295,6 +306,12 @@ module esn_regs
     end
   end
 
+  // Binner window, decoded by the binner itself
+  assign binner_window = HasBinner && (word[9:4] == RegBinnerFirst[9:4]);
+  assign regs_bin_write_o = write_fire && binner_window;
+  assign regs_bin_index_o = word[3:0];
+  assign regs_bin_wdata_o = apb_pwdata_i;
+
   // Read mux
   always_comb begin
     word_mapped = 1'b1;
@@ -319,6 +336,8 @@ module esn_regs
       default: begin
         if (word[9:3] == RegSpuBusyFirst[9:3]) begin
           read_data = spu_busy_q[word[2:0]];
+        end else if (binner_window) begin
+          read_data = bin_regs_rdata_i;
         end else begin
           word_mapped = 1'b0;
         end

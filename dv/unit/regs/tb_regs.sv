@@ -1,5 +1,10 @@
-// Register file unit test: APB timing, register map, START and ABORT, counters
-module tb_regs;
+// Register file unit test: APB timing, register map, START and ABORT, counters, binner window
+module tb_regs_bench #(
+    parameter bit HasBinner = 1'b0
+) (
+    output logic finished = 1'b0,
+    output logic passed = 1'b0
+);
   import esn_pkg::*;
 
   localparam int unsigned Seed = 32'h4E55_0002;
@@ -7,6 +12,7 @@ module tb_regs;
   // Busy cycles at the largest add rate needed to carry ADDS into its high word
   localparam int unsigned WrapCycles = 8_400_000;
   localparam int unsigned MaxAdds = 64;
+  localparam int unsigned BinnerWords = 16;
 
   // Register offsets from the register table
   localparam logic [11:0] AddrId = 12'h000;
@@ -26,12 +32,14 @@ module tb_regs;
   localparam logic [11:0] AddrAddsLo = 12'h040;
   localparam logic [11:0] AddrAddsHi = 12'h044;
   localparam logic [11:0] AddrSpuBusy0 = 12'h060;
+  localparam logic [11:0] AddrBinnerFirst = 12'h100;
 
   localparam logic [31:0] IrqDone = 32'h1;
   localparam logic [31:0] IrqError = 32'h2;
   localparam logic [31:0] IrqAborted = 32'h4;
   localparam logic [31:0] IrqStream = 32'h8;
-  localparam logic [31:0] IrqImplemented = 32'hF;
+  localparam logic [31:0] IrqClass = 32'h10;
+  localparam logic [31:0] IrqImplemented = HasBinner ? 32'h1F : 32'hF;
   localparam int unsigned NumWideCounters = 3;
   // Distance below the LO wrap at which the wide counters are preloaded
   localparam int unsigned PreloadMargin = 1000;
@@ -63,8 +71,15 @@ module tb_regs;
   logic [NumSpus-1:0][1:0] events;
   logic [NumSpus-1:0][6:0] adds;
   logic [NumSpus-1:0] spu_busy;
+  logic bin_write;
+  logic [3:0] bin_index;
+  logic [31:0] bin_wdata;
+  logic [31:0] bin_rdata;
+  logic bin_class;
 
-  esn_regs dut (
+  esn_regs #(
+      .HasBinner(HasBinner)
+  ) dut (
       .clk_i                    (clk),
       .rst_ni                   (rst_n),
       .apb_psel_i               (psel),
@@ -91,12 +106,33 @@ module tb_regs;
       .spu_regs_stream_error_i  (stream_error),
       .spu_regs_events_i        (events),
       .spu_regs_adds_i          (adds),
-      .spu_regs_busy_i          (spu_busy)
+      .spu_regs_busy_i          (spu_busy),
+      .regs_bin_write_o         (bin_write),
+      .regs_bin_index_o         (bin_index),
+      .regs_bin_wdata_o         (bin_wdata),
+      .bin_regs_rdata_i         (bin_rdata),
+      .bin_regs_class_i         (bin_class)
   );
+
+  // Binner stand-in: sixteen plain words
+  logic [31:0] binner_words[BinnerWords];
+
+  initial begin
+    foreach (binner_words[i]) binner_words[i] = '0;
+  end
+
+  always @(posedge clk) begin
+    if (bin_write) binner_words[bin_index] <= bin_wdata;
+  end
+
+  assign bin_rdata = binner_words[bin_index];
+
+  // The clock stops with the bench so that the other configuration runs alone
+  logic clock_stop = 1'b0;
 
   initial begin
     clk = 1'b0;
-    forever #1 clk = !clk;
+    while (!clock_stop) #1 clk = !clk;
   end
 
   int unsigned errors;
@@ -129,7 +165,7 @@ module tb_regs;
 
   function automatic void fail(string message);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors <= 20) $display("ERROR HasBinner=%0d cycle %0d: %s", HasBinner, cycle, message);
   endfunction
 
   function automatic void expect_eq(string what, logic [31:0] actual, logic [31:0] expected);
@@ -139,6 +175,7 @@ module tb_regs;
 
   always @(posedge clk) begin
     logic write_done;
+    logic binner_write;
     logic [31:0] irq_set;
     cycle++;
     if (start) start_pulses++;
@@ -155,12 +192,23 @@ module tb_regs;
     // Interrupt state
     write_done = psel && penable && pready && pwrite && (pstrb == 4'hF);
     irq_set = {
-      28'd0,
+      27'd0,
+      bin_class,
       (stream_error != '0) || malformed,
       error && (error_code == ErrAborted),
       error && (error_code != ErrAborted),
       done
     };
+
+    // Exactly one pulse per whole-word write to the binner window, in its pready cycle
+    binner_write = HasBinner && write_done && (paddr[11:6] == AddrBinnerFirst[11:6]);
+    if (rst_n) begin
+      checks++;
+      if (bin_write !== binner_write)
+        fail($sformatf("binner write pulse %b at %03h", bin_write, paddr));
+      if (binner_write && (bin_index !== paddr[5:2] || bin_wdata !== pwdata))
+        fail($sformatf("binner write index %0d data %08h", bin_index, bin_wdata));
+    end
     if (!rst_n) begin
       reset_seen = 1'b1;
       ref_irq_status = '0;
@@ -365,11 +413,11 @@ module tb_regs;
     logic err;
     int unsigned pulses_before;
     longint unsigned low_bound;
-    longint unsigned high_bound;
     logic [11:0] unmapped[$];
     logic [31:0] seed_value;
     logic [3:0] partial_strobes[$] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'h8, 4'hE, 4'hC};
     logic [31:0] latched_hi[NumWideCounters];
+    logic [31:0] binner_expected[BinnerWords];
 
     seed_value = $urandom(Seed);
     errors = 0;
@@ -402,6 +450,7 @@ module tb_regs;
     layer_done = 1'b0;
     malformed = 1'b0;
     stream_error = '0;
+    bin_class = 1'b0;
 
     // A transfer attempted during reset sees no pready
     idle_cycles(1);
@@ -470,11 +519,14 @@ module tb_regs;
         12'h05C,
         12'h080,
         12'h0FC,
-        12'h100,
-        12'h13C,
+        12'h140,
         12'h800,
         12'hFFC
     };
+    if (!HasBinner) begin
+      unmapped.push_back(12'h100);
+      unmapped.push_back(12'h13C);
+    end
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], 32'h0, 4'h0, value, err);
       checks += 2;
@@ -495,6 +547,33 @@ module tb_regs;
     if (chain_base !== 32'h1234_5670) fail("chain base output");
     write_reg(AddrIrqEnable, 32'hFFFF_FFFF);
     check_reg("IRQ_ENABLE reserved bits", AddrIrqEnable, IrqImplemented);
+
+    // Binner window: whole words reach the binner, a partial write does not
+    if (HasBinner) begin
+      for (int i = 0; i < BinnerWords; i++) begin
+        binner_expected[i] = $urandom;
+        write_reg(AddrBinnerFirst + 12'(4 * i), binner_expected[i]);
+      end
+      apb(1'b1, AddrBinnerFirst + 12'h8, 32'hFFFF_FFFF, 4'h3, value, err);
+      checks++;
+      if (err !== 1'b1) fail("no pslverr on a partial write to the binner window");
+      for (int i = BinnerWords - 1; i >= 0; i--) begin
+        check_reg($sformatf("binner word %0d", i), AddrBinnerFirst + 12'(4 * i),
+                  binner_expected[i]);
+      end
+      check_reg("binner word via offset 1", AddrBinnerFirst + 12'h5, binner_expected[1]);
+    end
+
+    // CLASS interrupt, reserved without the binner
+    write_reg(AddrIrqEnable, IrqClass);
+    bin_class <= 1'b1;
+    idle_cycles(1);
+    bin_class <= 1'b0;
+    idle_cycles(2);
+    check_reg("IRQ_STATUS CLASS", AddrIrqStatus, IrqClass & IrqImplemented);
+    check_reg("IRQ_ENABLE CLASS", AddrIrqEnable, IrqClass & IrqImplemented);
+    write_reg(AddrIrqStatus, IrqClass);
+    check_reg("IRQ_STATUS CLASS cleared", AddrIrqStatus, 32'h0);
     write_reg(AddrIrqEnable, 32'h0000_0005);
     check_reg("IRQ_ENABLE", AddrIrqEnable, 32'h5);
 
@@ -711,45 +790,77 @@ module tb_regs;
     end
     check_counters("preloaded");
 
-    // LO reads latch HI: carry ADDS into its high word, read LO, clear with START, read HI
-    write_reg(AddrCtrl, 32'h1);
-    max_adds = 1'b1;
-    busy <= 1'b1;
-    idle_cycles(WrapCycles - 2000);
-    // Live LO/HI pairs around the carry must form one consistent value
-    for (int i = 0; i < 60; i++) begin
-      logic [31:0] lo;
-      logic [31:0] hi;
-      longint unsigned seen;
-      low_bound = ref_adds;
-      read_reg(AddrAddsLo, lo);
-      high_bound = ref_adds;
-      idle_cycles($urandom_range(0, 5));
-      read_reg(AddrAddsHi, hi);
-      seen = {hi, lo};
-      checks++;
-      if (seen < low_bound - 4 * NumSpus * MaxAdds || seen > high_bound) begin
-        fail($sformatf("live ADDS %0d outside [%0d, %0d]", seen, low_bound, high_bound));
+    // LO reads latch HI: carry ADDS into its high word, read LO, clear with START, read HI.
+    // The carry takes 8.4 million cycles and does not depend on HasBinner, so only the
+    // configuration without the binner runs it.
+    if (!HasBinner) begin
+      write_reg(AddrCtrl, 32'h1);
+      max_adds = 1'b1;
+      busy <= 1'b1;
+      idle_cycles(WrapCycles - 2000);
+      // Live LO/HI pairs around the carry form the count as of the LO read
+      for (int i = 0; i < 60; i++) begin
+        logic [31:0] lo;
+        logic [31:0] hi;
+        longint unsigned expected;
+        read_reg(AddrAddsLo, lo);
+        expected = read_adds;
+        idle_cycles($urandom_range(0, 5));
+        read_reg(AddrAddsHi, hi);
+        checks++;
+        if ({hi, lo} != expected)
+          fail($sformatf("live ADDS %0d, expected %0d", {hi, lo}, expected));
       end
+      busy <= 1'b0;
+      max_adds = 1'b0;
+      idle_cycles(4);
+      checks++;
+      if (ref_adds[63:32] == 0) fail("ADDS never carried into its high word");
+      check_counters("wrap");
+      read_reg(AddrAddsLo, value);
+      low_bound = ref_adds;
+      write_reg(AddrCtrl, 32'h1);
+      check_reg("ADDS_HI snapshot after START", AddrAddsHi, low_bound[63:32]);
+      check_reg("ADDS_LO after START", AddrAddsLo, 32'h0);
+      check_reg("ADDS_HI after LO read", AddrAddsHi, 32'h0);
     end
-    busy <= 1'b0;
-    max_adds = 1'b0;
-    idle_cycles(4);
-    checks++;
-    if (ref_adds[63:32] == 0) fail("ADDS never carried into its high word");
-    check_counters("wrap");
-    read_reg(AddrAddsLo, value);
-    low_bound = ref_adds;
-    write_reg(AddrCtrl, 32'h1);
-    check_reg("ADDS_HI snapshot after START", AddrAddsHi, low_bound[63:32]);
-    check_reg("ADDS_LO after START", AddrAddsLo, 32'h0);
-    check_reg("ADDS_HI after LO read", AddrAddsHi, 32'h0);
 
-    if (errors == 0) begin
-      $display("PASS tb_regs: %0d checks", checks);
+    $display("tb_regs HasBinner=%0d: %0d errors in %0d checks", HasBinner, errors, checks);
+    passed     = (errors == 0);
+    finished   = 1'b1;
+    clock_stop = 1'b1;
+  end
+
+endmodule
+
+module tb_regs;
+
+  logic mem_finished;
+  logic mem_passed;
+  logic sensor_finished;
+  logic sensor_passed;
+
+  tb_regs_bench #(
+      .HasBinner(1'b0)
+  ) u_mem (
+      .finished(mem_finished),
+      .passed  (mem_passed)
+  );
+
+  tb_regs_bench #(
+      .HasBinner(1'b1)
+  ) u_sensor (
+      .finished(sensor_finished),
+      .passed  (sensor_passed)
+  );
+
+  initial begin
+    wait (mem_finished === 1'b1 && sensor_finished === 1'b1);
+    if (mem_passed && sensor_passed) begin
+      $display("PASS tb_regs: with and without the binner");
       $finish;
     end else begin
-      $display("FAIL tb_regs: %0d errors in %0d checks", errors, checks);
+      $display("FAIL tb_regs");
       $fatal(1);
     end
   end
