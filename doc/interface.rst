@@ -447,7 +447,9 @@ Control
 ``ERR_CODE``, ``ERR_ADDR``, ``MALFORMED_ROWS``, ``LAYERS_DONE``,
 ``STATUS.STREAM_ERR`` and the counters, takes the address in ``CHAIN_BASE``
 and sets ``BUSY`` in the next cycle. ``ABORT`` while idle is ignored. A write
-with both bits set aborts while busy and starts while idle.
+with both bits set aborts while busy and starts while idle. In ``esn_sensor``
+the binner can also start a chain, with the same effect except that
+``CHAIN_BASE`` is neither used nor changed (see the binner's chain starts).
 
 ``CHAIN_BASE`` always reads back the last value written. Because the chain
 takes its address only when a ``START`` is accepted, a write while busy
@@ -473,7 +475,8 @@ Counters
 ``CYCLES``, ``EVENTS``, ``ADDS`` and ``SPU_BUSY`` count only in cycles in
 which ``BUSY`` is high, and hold their value when it falls. ``CYCLES`` counts
 exactly those cycles, from the cycle after the pready cycle of the accepted
-``START`` to the last cycle before ``DONE``, ``ERROR`` or ``ABORTED`` is set.
+``START`` (or after the cycle in which a binner start is taken) to the last
+cycle before ``DONE``, ``ERROR`` or ``ABORTED`` is set.
 With that bit enabled, ``CYCLES`` is one less than the number of cycles from
 the ``START`` pready cycle to the rise of ``irq_o``. A read whose first access
 cycle is cycle *n* returns the counts over the cycles up to *n* - 2, so every

@@ -275,19 +275,24 @@ Binner register window
 
 ``esn_regs`` and ``esn_core`` take a parameter ``HasBinner`` (0 by default).
 With it set, the words from 0x100 to 0x13F are mapped and passed to the
-binner through the ports below, and ``IRQ_STATUS.CLASS`` is implemented.
+binner through the ports below, ``IRQ_STATUS.CLASS`` is implemented, and the
+binner can start chains.
 With it clear the window is unmapped and the bit is reserved. ``esn_mem``
 leaves the outputs open and ties the inputs to zero.
 
-=====================  ===  =====  ============================================
-Port of ``esn_core``   Dir  Width  Meaning
-=====================  ===  =====  ============================================
-``regs_bin_write_o``   out  1      pulse in the pready cycle of a whole-word
-                                   write to the window
-``regs_bin_index_o``   out  4      word index in the window (``paddr[5:2]``)
-``regs_bin_wdata_o``   out  32     write data
-``bin_regs_rdata_i``   in   32     the word at ``regs_bin_index_o``,
-                                   combinational, taken in the first access
-                                   cycle
-``bin_regs_class_i``   in   1      pulse that sets ``IRQ_STATUS.CLASS``
-=====================  ===  =====  ============================================
+============================  ===  =====  ==========================================
+Port of ``esn_core``          Dir  Width  Meaning
+============================  ===  =====  ==========================================
+``regs_bin_write_o``          out  1      pulse in the pready cycle of a whole-word
+                                          write to the window
+``regs_bin_index_o``          out  4      word index in the window (``paddr[5:2]``)
+``regs_bin_wdata_o``          out  32     write data
+``bin_regs_rdata_i``          in   32     the word at ``regs_bin_index_o``,
+                                          combinational, taken in the first access
+                                          cycle
+``bin_regs_class_i``          in   1      pulse that sets ``IRQ_STATUS.CLASS``
+``bin_regs_start_valid_i``    in   1      the binner requests a chain start
+``bin_regs_chain_base_i``     in   32     first descriptor of that chain
+``regs_bin_start_ready_o``    out  1      the request is taken in this cycle (idle,
+                                          and no APB ``START`` in the same cycle)
+============================  ===  =====  ==========================================

@@ -17,12 +17,15 @@ module esn_core
     output logic  [31:0] apb_prdata_o,
     output logic         apb_pslverr_o,
     output logic         irq_o,
-    // Binner register window
+    // Binner register window and chain starts
     output logic         regs_bin_write_o,
     output logic  [ 3:0] regs_bin_index_o,
     output logic  [31:0] regs_bin_wdata_o,
     input  logic  [31:0] bin_regs_rdata_i,
     input  logic         bin_regs_class_i,
+    input  logic         bin_regs_start_valid_i,
+    input  addr_t        bin_regs_chain_base_i,
+    output logic         regs_bin_start_ready_o,
     // AXI4 master
     output logic  [ 3:0] m_axi_arid_o,
     output addr_t        m_axi_araddr_o,
@@ -187,7 +190,10 @@ module esn_core
       .regs_bin_index_o         (regs_bin_index_o),
       .regs_bin_wdata_o         (regs_bin_wdata_o),
       .bin_regs_rdata_i         (bin_regs_rdata_i),
-      .bin_regs_class_i         (bin_regs_class_i)
+      .bin_regs_class_i         (bin_regs_class_i),
+      .bin_regs_start_valid_i   (bin_regs_start_valid_i),
+      .bin_regs_chain_base_i    (bin_regs_chain_base_i),
+      .regs_bin_start_ready_o   (regs_bin_start_ready_o)
   );
 
   esn_seq u_seq (

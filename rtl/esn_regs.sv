@@ -3,7 +3,8 @@
 // second, and writes take effect in the pready cycle. The 64-bit counters
 // are kept as two words with a registered carry, and reading a LO word
 // latches the matching HI word. With HasBinner the window at 0x100 to
-// 0x13F is passed to the binner, which decodes its own words.
+// 0x13F is passed to the binner, which decodes its own words, and the
+// binner may start a chain in any idle cycle without an APB START.
 module esn_regs
   import esn_pkg::*;
 #(
@@ -40,7 +41,10 @@ module esn_regs
     output logic      [        3:0]      regs_bin_index_o,
     output logic      [       31:0]      regs_bin_wdata_o,
     input  logic      [       31:0]      bin_regs_rdata_i,
-    input  logic                         bin_regs_class_i
+    input  logic                         bin_regs_class_i,
+    input  logic                         bin_regs_start_valid_i,
+    input  addr_t                        bin_regs_chain_base_i,
+    output logic                         regs_bin_start_ready_o
 );
 
   // Word offsets
@@ -90,6 +94,8 @@ module esn_regs
   logic write_partial;
   logic write_ctrl;
   logic start_accept;
+  logic binner_start_accept;
+  logic chain_start;
   logic abort_accept;
 
   logic [IrqBits-1:0] irq_status_q;
@@ -143,8 +149,14 @@ module esn_regs
   // START and ABORT
   assign start_accept = write_ctrl && apb_pwdata_i[0] && !seq_regs_busy_i;
   assign abort_accept = write_ctrl && apb_pwdata_i[1] && seq_regs_busy_i;
-  assign regs_seq_start_o = start_accept;
   assign regs_seq_abort_o = abort_accept;
+
+  // A binner start waits when an APB START takes the same cycle
+  assign binner_start_accept = HasBinner && bin_regs_start_valid_i && !seq_regs_busy_i
+      && !start_accept;
+  assign chain_start = start_accept || binner_start_accept;
+  assign regs_seq_start_o = chain_start;
+  assign regs_bin_start_ready_o = binner_start_accept;
 
   // Chain base, read back at once and taken by the sequencer at START
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,7 +167,7 @@ module esn_regs
     end
   end
 
-  assign regs_seq_chain_base_o = chain_base_q;
+  assign regs_seq_chain_base_o = binner_start_accept ? bin_regs_chain_base_i : chain_base_q;
 
   // Interrupt status, a hardware set wins over a W1C of the same bit
   assign stream_event = sbuf_regs_malformed_row_i || (spu_regs_stream_error_i != '0);
@@ -210,7 +222,7 @@ module esn_regs
       err_addr_q <= '0;
       malformed_rows_q <= '0;
       layers_done_q <= '0;
-    end else if (start_accept) begin
+    end else if (chain_start) begin
       stream_err_q <= 1'b0;
       err_code_q <= ErrNone;
       err_addr_q <= '0;
@@ -247,7 +259,7 @@ module esn_regs
     if (!rst_ni) begin
       wide_step_s1_q <= '0;
       spu_busy_s1_q  <= '0;
-    end else if (start_accept || !seq_regs_busy_i) begin
+    end else if (chain_start || !seq_regs_busy_i) begin
       wide_step_s1_q <= '0;
       spu_busy_s1_q  <= '0;
     end else begin
@@ -269,7 +281,7 @@ module esn_regs
         wide_lo_q[c] <= '0;
         wide_hi_q[c] <= '0;
         wide_carry_q[c] <= 1'b0;
-      end else if (start_accept) begin
+      end else if (chain_start) begin
         wide_lo_q[c] <= '0;
         wide_hi_q[c] <= '0;
         wide_carry_q[c] <= 1'b0;
@@ -298,7 +310,7 @@ module esn_regs
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         spu_busy_q[spu] <= '0;
-      end else if (start_accept) begin
+      end else if (chain_start) begin
         spu_busy_q[spu] <= '0;
       end else if (spu_busy_s1_q[spu]) begin
         spu_busy_q[spu] <= spu_busy_q[spu] + 1'b1;

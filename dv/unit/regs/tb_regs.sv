@@ -76,6 +76,9 @@ module tb_regs_bench #(
   logic [31:0] bin_wdata;
   logic [31:0] bin_rdata;
   logic bin_class;
+  logic bin_start_valid;
+  addr_t bin_chain_base;
+  logic bin_start_ready;
 
   esn_regs #(
       .HasBinner(HasBinner)
@@ -111,7 +114,10 @@ module tb_regs_bench #(
       .regs_bin_index_o         (bin_index),
       .regs_bin_wdata_o         (bin_wdata),
       .bin_regs_rdata_i         (bin_rdata),
-      .bin_regs_class_i         (bin_class)
+      .bin_regs_class_i         (bin_class),
+      .bin_regs_start_valid_i   (bin_start_valid),
+      .bin_regs_chain_base_i    (bin_chain_base),
+      .regs_bin_start_ready_o   (bin_start_ready)
   );
 
   // Binner stand-in: sixteen plain words
@@ -173,9 +179,15 @@ module tb_regs_bench #(
     if (actual !== expected) fail($sformatf("%s = %08h, expected %08h", what, actual, expected));
   endfunction
 
+  // Stand-in for the sequencer's BUSY after a start, used where starts meet
+  logic auto_busy;
+  int unsigned binner_starts;
+
   always @(posedge clk) begin
     logic write_done;
     logic binner_write;
+    logic apb_start;
+    logic binner_start;
     logic [31:0] irq_set;
     cycle++;
     if (start) start_pulses++;
@@ -209,6 +221,28 @@ module tb_regs_bench #(
       if (binner_write && (bin_index !== paddr[5:2] || bin_wdata !== pwdata))
         fail($sformatf("binner write index %0d data %08h", bin_index, bin_wdata));
     end
+
+    // Chain starts: an APB START wins, a binner request takes any other idle cycle
+    apb_start = write_done && (paddr[11:2] == AddrCtrl[11:2]) && pwdata[0] && !busy;
+    binner_start = HasBinner && bin_start_valid && !busy && !apb_start;
+    if (rst_n) begin
+      checks++;
+      if (start !== (apb_start || binner_start) || bin_start_ready !== binner_start)
+        fail($sformatf(
+             "start %b binner ready %b, expected %b %b",
+             start,
+             bin_start_ready,
+             apb_start || binner_start,
+             binner_start
+             ));
+      if (binner_start && chain_base !== bin_chain_base)
+        fail($sformatf("binner start with chain base %08h", chain_base));
+    end
+    if (rst_n && binner_start) begin
+      binner_starts++;
+      bin_start_valid <= 1'b0;
+    end
+    if (rst_n && auto_busy && start) busy <= 1'b1;
     if (!rst_n) begin
       reset_seen = 1'b1;
       ref_irq_status = '0;
@@ -273,8 +307,12 @@ module tb_regs_bench #(
   // Hardware events placed in one access cycle of the next transfer
   int unsigned hook_cycle;
 
+  logic hook_binner;
+
   task automatic apply_hook(input logic on);
-    if (hook_cycle != 0) begin
+    if (hook_cycle != 0 && hook_binner) begin
+      if (on) bin_start_valid <= 1'b1;
+    end else if (hook_cycle != 0) begin
       done <= on;
       stream_error <= on ? 8'h20 : 8'h00;
     end
@@ -451,6 +489,11 @@ module tb_regs_bench #(
     malformed = 1'b0;
     stream_error = '0;
     bin_class = 1'b0;
+    bin_start_valid = 1'b0;
+    bin_chain_base = '0;
+    hook_binner = 1'b0;
+    auto_busy = 1'b0;
+    binner_starts = 0;
 
     // A transfer attempted during reset sees no pready
     idle_cycles(1);
@@ -574,6 +617,7 @@ module tb_regs_bench #(
     check_reg("IRQ_ENABLE CLASS", AddrIrqEnable, IrqClass & IrqImplemented);
     write_reg(AddrIrqStatus, IrqClass);
     check_reg("IRQ_STATUS CLASS cleared", AddrIrqStatus, 32'h0);
+
     write_reg(AddrIrqEnable, 32'h0000_0005);
     check_reg("IRQ_ENABLE", AddrIrqEnable, 32'h5);
 
@@ -760,6 +804,41 @@ module tb_regs_bench #(
                 code == 7 ? IrqAborted : IrqError);
       write_reg(AddrIrqStatus, 32'hFFFF_FFFF);
     end
+
+    // Binner chain starts. A request while idle starts at once with its own chain base and
+    // leaves CHAIN_BASE alone. A request in the pready cycle of an APB START waits until
+    // BUSY falls. Without the binner no request is taken.
+    write_reg(AddrChainBase, 32'h0000_1000);
+    pulses_before = start_pulses;
+    auto_busy = 1'b1;
+    bin_chain_base  <= 32'h0000_7770;
+    bin_start_valid <= 1'b1;
+    idle_cycles(3);
+    checks++;
+    if (start_pulses != pulses_before + (HasBinner ? 1 : 0)) fail("binner start while idle");
+    busy <= 1'b0;
+    bin_start_valid <= 1'b0;
+    idle_cycles(2);
+    check_reg("CHAIN_BASE after a binner start", AddrChainBase, 32'h0000_1000);
+    hook_cycle  = 2;
+    hook_binner = 1'b1;
+    write_reg(AddrCtrl, 32'h1);
+    hook_cycle  = 0;
+    hook_binner = 1'b0;
+    idle_cycles(10);
+    checks++;
+    if (start_pulses != pulses_before + (HasBinner ? 2 : 1) || binner_starts != (HasBinner ? 1 : 0))
+      fail("binner request beside an APB START");
+    busy <= 1'b0;
+    idle_cycles(3);
+    checks++;
+    if (start_pulses != pulses_before + (HasBinner ? 3 : 1) || binner_starts != (HasBinner ? 2 : 0))
+      fail("pending binner request after BUSY fell");
+    busy <= 1'b0;
+    auto_busy = 1'b0;
+    bin_start_valid <= 1'b0;
+    idle_cycles(2);
+    check_counters("binner starts");
 
     // Every HI word is latched by its LO read. The LO words are preloaded just below the wrap,
     // so that a short busy phase carries all three, and the HI words read before and after a
