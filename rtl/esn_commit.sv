@@ -36,7 +36,6 @@ module esn_commit
   localparam int unsigned EntryWidth = TileRowWidth + CoordWidth + LaneMaskWidth;
   localparam int unsigned EntryDepth = NumTileSlots * MaxTileEntries;
   localparam int unsigned FifoDepth = 8;
-  localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
 
   typedef enum logic [1:0] {
@@ -79,7 +78,7 @@ module esn_commit
 
   logic issue;
   item_t issue_item;
-  logic [FifoCountWidth-1:0] fifo_count_q;
+  logic [FifoCountWidth-1:0] fifo_count;
   logic [3:0] inflight;
 
   logic lookup_valid_q;
@@ -99,9 +98,6 @@ module esn_commit
   logic push;
   out_beat_t push_beat;
   logic pop;
-  out_beat_t fifo_q[FifoDepth];
-  logic [FifoPtrWidth-1:0] fifo_write_q;
-  logic [FifoPtrWidth-1:0] fifo_read_q;
   out_beat_t head;
 
   // Entry store
@@ -127,7 +123,7 @@ module esn_commit
     end
   end
 
-  assign issue = (state_q == CommitIssue) && (32'(fifo_count_q) + 32'(inflight) < FifoDepth);
+  assign issue = (state_q == CommitIssue) && (32'(fifo_count) + 32'(inflight) < FifoDepth);
 
   always_comb begin
     issue_item.row_valid = (entries_q != '0);
@@ -247,42 +243,30 @@ module esn_commit
   end
 
   // Output FIFO
-  assign head = fifo_q[fifo_read_q];
-  assign pop  = commit_neuron_valid_o && neuron_commit_ready_i;
+  assign pop = commit_neuron_valid_o && neuron_commit_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fifo_write_q <= '0;
-      fifo_read_q  <= '0;
-      fifo_count_q <= '0;
-    end else if (core_all_clear_i) begin
-      fifo_write_q <= '0;
-      fifo_read_q  <= '0;
-      fifo_count_q <= '0;
-    end else begin
-      if (push) begin
-        fifo_write_q <= fifo_write_q + 1'b1;
-      end
-      if (pop) begin
-        fifo_read_q <= fifo_read_q + 1'b1;
-      end
-      fifo_count_q <= fifo_count_q + FifoCountWidth'(push) - FifoCountWidth'(pop);
-    end
-  end
+  esn_fifo #(
+      .entry_t(out_beat_t),
+      .Depth  (FifoDepth)
+  ) u_rows (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (push),
+      .push_data_i(push_beat),
+      .pop_i      (pop),
+      .valid_o    (commit_neuron_valid_o),
+      .head_o     (head),
+      .full_o     (),
+      .count_o    (fifo_count)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      fifo_q[fifo_write_q] <= push_beat;
-    end
-  end
-
-  assign commit_neuron_valid_o = (fifo_count_q != '0);
   assign commit_neuron_row_valid_o = head.row_valid;
   assign commit_neuron_ctx_first_o = head.ctx_first;
   assign commit_neuron_ctx_last_o = head.ctx_last;
   assign commit_neuron_row_o = head.row;
   assign commit_neuron_ctx_o = ctx_q;
 
-  assign commit_idle_o = (state_q == CommitIdle) && (fifo_count_q == '0);
+  assign commit_idle_o = (state_q == CommitIdle) && (fifo_count == '0);
 
 endmodule

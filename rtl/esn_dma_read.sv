@@ -36,7 +36,6 @@ module esn_dma_read
   localparam int unsigned ClientWidth = $clog2(NumReadClients);
   localparam int unsigned BurstWidth = $clog2(MaxBurstBeats) + 1;
   localparam int unsigned BeatCountWidth = $clog2(MaxBurstBeats);
-  localparam int unsigned RouteWidth = $clog2(MaxReadsOutstanding);
   localparam int unsigned OutstandingWidth = $clog2(MaxReadsOutstanding) + 1;
   localparam int unsigned WeightOutstandingWidth = $clog2(MaxWeightReadsOutstanding) + 1;
   localparam int unsigned FirstWeightClient = int'(RdWeight0);
@@ -71,7 +70,7 @@ module esn_dma_read
   burst_beats_t [NumReadClients-1:0] burst_beats_s0;
   logic [NumReadClients-1:0] eligible_s0;
 
-  logic [OutstandingWidth-1:0] reads_out_q;
+  logic [OutstandingWidth-1:0] reads_out;
   logic [WeightOutstandingWidth-1:0] weight_out_q;
   client_t priority_q;
 
@@ -83,10 +82,9 @@ module esn_dma_read
   addr_t ar_addr_q;
   logic [7:0] ar_len_q;
 
-  route_t route_q[MaxReadsOutstanding];
-  logic [RouteWidth-1:0] route_write_q;
-  logic [RouteWidth-1:0] route_read_q;
+  route_t route_push;
   route_t route_head;
+  logic route_pop;
   logic [BeatCountWidth-1:0] beat_q;
   logic r_ready_q;
   logic r_beat_s0;
@@ -127,7 +125,7 @@ module esn_dma_read
   // the client registers, but it keeps one AR per cycle without a queue that would go on issuing
   // during a flush.
   assign ar_load_s0 = grant_valid_s0 && (!ar_valid_q || m_axi_arready_i) && !seq_dma_flush_i &&
-      reads_out_q < OutstandingWidth'(MaxReadsOutstanding);
+      reads_out < OutstandingWidth'(MaxReadsOutstanding);
 
   // Client requests
   always_comb begin
@@ -185,54 +183,52 @@ module esn_dma_read
   end
 
   assign m_axi_arvalid_o = ar_valid_q;
-  assign m_axi_araddr_o  = ar_addr_q;
-  assign m_axi_arlen_o   = ar_len_q;
+  assign m_axi_araddr_o = ar_addr_q;
+  assign m_axi_arlen_o = ar_len_q;
 
   // Route FIFO, one entry per burst in AR order
-  always_ff @(posedge clk_i) begin
-    if (ar_load_s0) begin
-      route_q[route_write_q] <= '{
+  assign route_push = '{
           client: grant_client_s0,
           request_last: beats_left_q[grant_client_s0] == beats_t'(burst_beats_s0[grant_client_s0]),
           last_beat: BeatCountWidth'(burst_beats_s0[grant_client_s0] - burst_beats_t'(1)),
           addr: next_addr_q[grant_client_s0]
       };
-    end
-  end
+  assign route_pop = r_beat_s0 && r_burst_end_s0;
 
-  assign route_head = route_q[route_read_q];
+  esn_fifo #(
+      .entry_t(route_t),
+      .Depth  (MaxReadsOutstanding)
+  ) u_routes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (ar_load_s0),
+      .push_data_i(route_push),
+      .pop_i      (route_pop),
+      .valid_o    (),
+      .head_o     (route_head),
+      .full_o     (),
+      .count_o    (reads_out)
+  );
+
   assign r_beat_s0 = m_axi_rvalid_i && r_ready_q;
   assign r_burst_end_s0 = beat_q == route_head.last_beat;
 
   // Outstanding bursts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      route_write_q <= '0;
-      route_read_q <= '0;
       beat_q <= '0;
-      reads_out_q <= '0;
       weight_out_q <= '0;
     end else if (core_all_clear_i) begin
-      route_write_q <= '0;
-      route_read_q <= '0;
       beat_q <= '0;
-      reads_out_q <= '0;
       weight_out_q <= '0;
     end else begin
-      if (ar_load_s0) begin
-        route_write_q <= route_write_q + RouteWidth'(1);
-      end
       if (r_beat_s0) begin
         beat_q <= r_burst_end_s0 ? '0 : beat_q + BeatCountWidth'(1);
       end
-      if (r_beat_s0 && r_burst_end_s0) begin
-        route_read_q <= route_read_q + RouteWidth'(1);
-      end
-      reads_out_q <= reads_out_q + OutstandingWidth'(ar_load_s0) -
-          OutstandingWidth'(r_beat_s0 && r_burst_end_s0);
       weight_out_q <= weight_out_q + WeightOutstandingWidth'(ar_load_s0 && is_weight_client(
           int'(grant_client_s0)
-      )) - WeightOutstandingWidth'(r_beat_s0 && r_burst_end_s0 && is_weight_client(
+      )) - WeightOutstandingWidth'(route_pop && is_weight_client(
           int'(route_head.client)
       ));
     end
@@ -293,6 +289,6 @@ module esn_dma_read
 
   assign read_error_o = r_valid_s1 && r_error_s1;
   assign read_error_addr_o = r_addr_s1;
-  assign read_idle_o = reads_out_q == '0 && !r_valid_s1;
+  assign read_idle_o = reads_out == '0 && !r_valid_s1;
 
 endmodule

@@ -99,34 +99,26 @@ module esn_dma_write
   entry_t buffer_write_data_s1;
   entry_t buffer_read_data_s1;
 
-  burst_t ready_q[ReadyDepth];
-  logic [ReadyWidth-1:0] ready_write_q;
-  logic [ReadyWidth-1:0] ready_read_q;
-  logic [ReadyWidth:0] ready_count_q;
+  burst_t ready_head;
+  logic [ReadyWidth:0] ready_count;
 
   logic aw_load_s0;
   logic aw_valid_q;
   addr_t aw_addr_q;
   logic [7:0] aw_len_q;
-  logic [WriteOutWidth:0] writes_out_q;
+  logic [WriteOutWidth:0] writes_out;
 
-  logic [BeatCountWidth-1:0] w_burst_q[MaxWritesOutstanding];
-  logic [WriteOutWidth-1:0] w_burst_write_q;
-  logic [WriteOutWidth-1:0] w_burst_read_q;
+  logic [BeatCountWidth-1:0] w_burst_last_beat;
   logic [BufferWidth:0] w_committed_q;
   logic w_read_s0;
   logic w_read_s1;
-  entry_t out_q[OutDepth];
-  logic [OutWidth-1:0] out_write_q;
-  logic [OutWidth-1:0] out_read_q;
-  logic [OutWidth:0] out_count_q;
+  entry_t out_head;
+  logic [OutWidth:0] out_count;
   logic [BeatCountWidth-1:0] w_beat_q;
   logic w_beat_s0;
   logic w_last_s0;
 
-  addr_t b_addr_q[MaxWritesOutstanding];
-  logic [WriteOutWidth-1:0] b_addr_write_q;
-  logic [WriteOutWidth-1:0] b_addr_read_q;
+  addr_t b_addr_head;
   logic b_ready_q;
   logic b_beat_s0;
 
@@ -155,7 +147,7 @@ module esn_dma_write
 
   // Data intake
   assign data_room_s0 = buffer_count_q < (BufferWidth + 1)'(BufferBeats) &&
-      ready_count_q < (ReadyWidth + 1)'(ReadyDepth) && !seq_dma_flush_i;
+      ready_count < (ReadyWidth + 1)'(ReadyDepth) && !seq_dma_flush_i;
   assign data_beat_s0 = active_q && data_room_s0 && client_dma_write_data_valid_i[client_q];
   assign burst_done_s0 = data_beat_s0 && burst_beat_q == BeatCountWidth'(burst_beats_q - 1'b1);
   assign next_burst_addr_s0 = burst_addr_q + AddrWidth'({burst_beats_q, 4'h0});
@@ -258,44 +250,40 @@ module esn_dma_write
   );
 
   // Bursts whose data is complete in the buffer
-  always_ff @(posedge clk_i) begin
-    if (burst_done_s0) begin
-      ready_q[ready_write_q] <= '{addr: burst_addr_q, last_beat: burst_beat_q};
-    end
-  end
+  esn_fifo #(
+      .entry_t(burst_t),
+      .Depth  (ReadyDepth)
+  ) u_ready (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (burst_done_s0),
+      .push_data_i('{addr: burst_addr_q, last_beat: burst_beat_q}),
+      .pop_i      (aw_load_s0),
+      .valid_o    (),
+      .head_o     (ready_head),
+      .full_o     (),
+      .count_o    (ready_count)
+  );
 
   // AW commit. From here the burst is issued, so its W beats are sent even during a flush.
-  assign aw_load_s0 = ready_count_q != '0 && (!aw_valid_q || m_axi_awready_i) && !seq_dma_flush_i &&
-      writes_out_q < (WriteOutWidth + 1)'(MaxWritesOutstanding);
+  assign aw_load_s0 = ready_count != '0 && (!aw_valid_q || m_axi_awready_i) && !seq_dma_flush_i &&
+      writes_out < (WriteOutWidth + 1)'(MaxWritesOutstanding);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_write_q <= '0;
-      ready_read_q <= '0;
-      ready_count_q <= '0;
       aw_valid_q <= 1'b0;
-      aw_addr_q <= '0;
-      aw_len_q <= '0;
+      aw_addr_q  <= '0;
+      aw_len_q   <= '0;
     end else if (core_all_clear_i) begin
-      ready_write_q <= '0;
-      ready_read_q <= '0;
-      ready_count_q <= '0;
       aw_valid_q <= 1'b0;
-      aw_addr_q <= '0;
-      aw_len_q <= '0;
+      aw_addr_q  <= '0;
+      aw_len_q   <= '0;
     end else begin
-      if (burst_done_s0) begin
-        ready_write_q <= ready_write_q + 1'b1;
-      end
-      if (aw_load_s0) begin
-        ready_read_q <= ready_read_q + 1'b1;
-      end
-      ready_count_q <= ready_count_q + (ReadyWidth + 1)'(burst_done_s0) -
-          (ReadyWidth + 1)'(aw_load_s0);
       if (aw_load_s0) begin
         aw_valid_q <= 1'b1;
-        aw_addr_q  <= ready_q[ready_read_q].addr;
-        aw_len_q   <= 8'(ready_q[ready_read_q].last_beat);
+        aw_addr_q  <= ready_head.addr;
+        aw_len_q   <= 8'(ready_head.last_beat);
       end else if (m_axi_awready_i) begin
         aw_valid_q <= 1'b0;
       end
@@ -307,69 +295,82 @@ module esn_dma_write
   assign m_axi_awlen_o   = aw_len_q;
 
   // W burst lengths and B addresses of committed bursts
-  always_ff @(posedge clk_i) begin
-    if (aw_load_s0) begin
-      w_burst_q[w_burst_write_q] <= ready_q[ready_read_q].last_beat;
-      b_addr_q[b_addr_write_q]   <= ready_q[ready_read_q].addr;
-    end
-  end
+  esn_fifo #(
+      .entry_t(logic [BeatCountWidth-1:0]),
+      .Depth  (MaxWritesOutstanding)
+  ) u_w_bursts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (aw_load_s0),
+      .push_data_i(ready_head.last_beat),
+      .pop_i      (w_beat_s0 && w_last_s0),
+      .valid_o    (),
+      .head_o     (w_burst_last_beat),
+      .full_o     (),
+      .count_o    ()
+  );
+
+  esn_fifo #(
+      .entry_t(addr_t),
+      .Depth  (MaxWritesOutstanding)
+  ) u_b_addrs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (aw_load_s0),
+      .push_data_i(ready_head.addr),
+      .pop_i      (b_beat_s0),
+      .valid_o    (),
+      .head_o     (b_addr_head),
+      .full_o     (),
+      .count_o    (writes_out)
+  );
 
   // W read from the buffer, at most three beats ahead of the output queue
   assign w_read_s0 = w_committed_q != '0 &&
-      (out_count_q + (OutWidth + 1)'(w_read_s1)) <= (OutWidth + 1)'(OutDepth - 2);
-  assign w_beat_s0 = out_count_q != '0 && m_axi_wready_i;
-  assign w_last_s0 = w_beat_q == w_burst_q[w_burst_read_q];
+      (out_count + (OutWidth + 1)'(w_read_s1)) <= (OutWidth + 1)'(OutDepth - 2);
+  assign w_beat_s0 = out_count != '0 && m_axi_wready_i;
+  assign w_last_s0 = w_beat_q == w_burst_last_beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_burst_write_q <= '0;
-      w_burst_read_q <= '0;
       w_committed_q <= '0;
       w_read_s1 <= 1'b0;
-      out_write_q <= '0;
-      out_read_q <= '0;
-      out_count_q <= '0;
       w_beat_q <= '0;
     end else if (core_all_clear_i) begin
-      w_burst_write_q <= '0;
-      w_burst_read_q <= '0;
       w_committed_q <= '0;
       w_read_s1 <= 1'b0;
-      out_write_q <= '0;
-      out_read_q <= '0;
-      out_count_q <= '0;
       w_beat_q <= '0;
     end else begin
-      if (aw_load_s0) begin
-        w_burst_write_q <= w_burst_write_q + 1'b1;
-      end
       w_committed_q <= w_committed_q +
-          (aw_load_s0 ? (BufferWidth + 1)'(ready_q[ready_read_q].last_beat) + 1'b1 : '0) -
+          (aw_load_s0 ? (BufferWidth + 1)'(ready_head.last_beat) + 1'b1 : '0) -
           (BufferWidth + 1)'(w_read_s0);
       w_read_s1 <= w_read_s0;
-      if (w_read_s1) begin
-        out_write_q <= out_write_q + 1'b1;
-      end
       if (w_beat_s0) begin
-        out_read_q <= out_read_q + 1'b1;
-        w_beat_q   <= w_last_s0 ? '0 : w_beat_q + 1'b1;
+        w_beat_q <= w_last_s0 ? '0 : w_beat_q + 1'b1;
       end
-      if (w_beat_s0 && w_last_s0) begin
-        w_burst_read_q <= w_burst_read_q + 1'b1;
-      end
-      out_count_q <= out_count_q + (OutWidth + 1)'(w_read_s1) - (OutWidth + 1)'(w_beat_s0);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (w_read_s1) begin
-      out_q[out_write_q] <= buffer_read_data_s1;
-    end
-  end
+  esn_fifo #(
+      .entry_t(entry_t),
+      .Depth  (OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (w_read_s1),
+      .push_data_i(buffer_read_data_s1),
+      .pop_i      (w_beat_s0),
+      .valid_o    (m_axi_wvalid_o),
+      .head_o     (out_head),
+      .full_o     (),
+      .count_o    (out_count)
+  );
 
-  assign m_axi_wvalid_o = out_count_q != '0;
-  assign m_axi_wdata_o = out_q[out_read_q].data;
-  assign m_axi_wstrb_o = out_q[out_read_q].strb;
+  assign m_axi_wdata_o = out_head.data;
+  assign m_axi_wstrb_o = out_head.strb;
   assign m_axi_wlast_o = w_last_s0;
 
   // B responses
@@ -383,32 +384,11 @@ module esn_dma_write
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_addr_write_q <= '0;
-      b_addr_read_q  <= '0;
-      writes_out_q   <= '0;
-    end else if (core_all_clear_i) begin
-      b_addr_write_q <= '0;
-      b_addr_read_q  <= '0;
-      writes_out_q   <= '0;
-    end else begin
-      if (aw_load_s0) begin
-        b_addr_write_q <= b_addr_write_q + 1'b1;
-      end
-      if (b_beat_s0) begin
-        b_addr_read_q <= b_addr_read_q + 1'b1;
-      end
-      writes_out_q <= writes_out_q + (WriteOutWidth + 1)'(aw_load_s0) -
-          (WriteOutWidth + 1)'(b_beat_s0);
-    end
-  end
-
   assign m_axi_bready_o = b_ready_q;
   assign write_error_o = b_beat_s0 && (m_axi_bresp_i == AxiRespSlvErr || m_axi_bresp_i == AxiRespDecErr);
-  assign write_error_addr_o = b_addr_q[b_addr_read_q];
+  assign write_error_addr_o = b_addr_head;
 
-  assign write_idle_o = writes_out_q == '0;
-  assign write_pending_o = active_q || buffer_count_q != '0 || writes_out_q != '0;
+  assign write_idle_o = writes_out == '0;
+  assign write_pending_o = active_q || buffer_count_q != '0 || writes_out != '0;
 
 endmodule

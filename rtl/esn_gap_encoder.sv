@@ -93,10 +93,10 @@ module esn_gap_encoder
   end
 
   // Row collection
-  logic [RowPtrWidth:0] row_count_q;
+  logic [RowPtrWidth:0] row_count;
 
   assign writable = !full_q[fill_select_q];
-  assign row_room = (32'(row_count_q) < RowDepth);
+  assign row_room = (32'(row_count) < RowDepth);
 
   always_comb begin
     consume   = 1'b0;
@@ -240,45 +240,34 @@ module esn_gap_encoder
   end
 
   // Rows waiting for the writer
-  row_entry_t row_fifo_q[RowDepth];
-  logic [RowPtrWidth-1:0] row_write_q;
-  logic [RowPtrWidth-1:0] row_read_q;
+  row_entry_t row_push;
+  logic row_valid;
   logic row_pop;
   row_entry_t row_head;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_write_q <= '0;
-      row_read_q  <= '0;
-      row_count_q <= '0;
-    end else if (core_all_clear_i) begin
-      row_write_q <= '0;
-      row_read_q  <= '0;
-      row_count_q <= '0;
-    end else begin
-      if (close_row) begin
-        row_write_q <= row_write_q + 1'b1;
-      end
-      if (row_pop) begin
-        row_read_q <= row_read_q + 1'b1;
-      end
-      row_count_q <= row_count_q + (RowPtrWidth + 1)'(close_row) - (RowPtrWidth + 1)'(row_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (close_row) begin
-      row_fifo_q[row_write_q] <= '{
+  assign row_push = '{
           region: region_q,
           row: row_first_q + coord_t'(row_q),
           offset_index: timestep_q[$clog2(NumOffsets)-1:0],
           ctx_first: (row_q == '0),
           ctx_last: (row_q == rows_q - 1'b1)
       };
-    end
-  end
 
-  assign row_head = row_fifo_q[row_read_q];
+  esn_fifo #(
+      .entry_t(row_entry_t),
+      .Depth  (RowDepth)
+  ) u_rows (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (close_row),
+      .push_data_i(row_push),
+      .pop_i      (row_pop),
+      .valid_o    (row_valid),
+      .head_o     (row_head),
+      .full_o     (),
+      .count_o    (row_count)
+  );
 
   // Row encoder and writer
   logic [$clog2(BeatDepth+1)-1:0] beat_count;
@@ -317,7 +306,7 @@ module esn_gap_encoder
       .core_all_clear_i             (core_all_clear_i),
       .directory_beats_i            (6'((seq_all_cfg_i.out_height + 8'd3) >> 2)),
       .out_height_i                 (seq_all_cfg_i.out_height),
-      .row_writer_valid_i           (row_count_q != '0),
+      .row_writer_valid_i           (row_valid),
       .row_writer_region_i          (row_head.region),
       .row_writer_row_i             (row_head.row),
       .row_writer_offset_index_i    (row_head.offset_index),
@@ -340,7 +329,7 @@ module esn_gap_encoder
       .writer_idle_o                (writer_idle)
   );
 
-  assign encoder_idle_o = (state_q == CollectIdle) && (full_q == '0) && (row_count_q == '0) &&
+  assign encoder_idle_o = (state_q == CollectIdle) && (full_q == '0) && (row_count == '0) &&
       row_encoder_idle && writer_idle;
 
 endmodule

@@ -83,6 +83,11 @@ module esn_gap_row_encoder
 
   typedef logic [NumChannels-1:0][CountWidth-1:0] counts_t;
 
+  typedef struct packed {
+    counts_t counts;
+    logic [PacketLenWidth-1:0] data_beats;
+  } record_t;
+
   // Position of the rank-th set bit of a byte
   function automatic logic [2:0] select_bit(logic [7:0] bits, logic [2:0] rank);
     logic [3:0] seen;
@@ -127,8 +132,8 @@ module esn_gap_row_encoder
   logic idle_walk;
   logic [InflightWidth-1:0] inflight_items;
   logic [InflightWidth-1:0] inflight_row_ends;
-  logic [$clog2(BeatDepth+1)-1:0] beat_count_q;
-  logic [$clog2(RecordDepth+1)-1:0] record_count_q;
+  logic [$clog2(BeatDepth+1)-1:0] beat_count;
+  logic [$clog2(RecordDepth+1)-1:0] record_count;
 
   // Chunk walk
   logic [ChunkIndexWidth:0] walk_cursor_q;
@@ -220,8 +225,8 @@ module esn_gap_row_encoder
 
   assign step_last = step_row_end_q ||
       ({1'b0, step_count_q, 3'b111} >= step_prefix_q[BytesPerChunk] - 1'b1);
-  assign step_credit = (32'(beat_count_q) + 32'(inflight_items) < BeatDepth) &&
-      (!step_row_end_q || 32'(record_count_q) + 32'(inflight_row_ends) < RecordDepth);
+  assign step_credit = (32'(beat_count) + 32'(inflight_items) < BeatDepth) &&
+      (!step_row_end_q || 32'(record_count) + 32'(inflight_row_ends) < RecordDepth);
   assign step_issue = step_valid_q && step_credit;
   assign fetch_advance = fetch_valid_q && (!step_valid_q || (step_issue && step_last));
   assign fetch_free = !fetch_valid_q || fetch_advance;
@@ -613,83 +618,51 @@ module esn_gap_row_encoder
   end
 
   // Beat FIFO
-  beat_t beat_fifo_q[BeatDepth];
-  logic [$clog2(BeatDepth)-1:0] beat_write_q;
-  logic [$clog2(BeatDepth)-1:0] beat_read_q;
+  esn_fifo #(
+      .entry_t(beat_t),
+      .Depth  (BeatDepth)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (beat_push),
+      .push_data_i(beat_push_data),
+      .pop_i      (writer_encoder_beat_pop_i),
+      .valid_o    (),
+      .head_o     (encoder_writer_beat_o),
+      .full_o     (),
+      .count_o    (beat_count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_write_q <= '0;
-      beat_read_q  <= '0;
-      beat_count_q <= '0;
-    end else if (core_all_clear_i) begin
-      beat_write_q <= '0;
-      beat_read_q  <= '0;
-      beat_count_q <= '0;
-    end else begin
-      if (beat_push) begin
-        beat_write_q <= beat_write_q + 1'b1;
-      end
-      if (writer_encoder_beat_pop_i) begin
-        beat_read_q <= beat_read_q + 1'b1;
-      end
-      beat_count_q <= beat_count_q + $bits(
-          beat_count_q
-      )'(beat_push) - $bits(
-          beat_count_q
-      )'(writer_encoder_beat_pop_i);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_push) begin
-      beat_fifo_q[beat_write_q] <= beat_push_data;
-    end
-  end
-
-  assign encoder_writer_beat_count_o = beat_count_q;
-  assign encoder_writer_beat_o = beat_fifo_q[beat_read_q];
+  assign encoder_writer_beat_count_o = beat_count;
 
   // Row records
-  counts_t record_counts_q[RecordDepth];
-  logic [PacketLenWidth-1:0] record_beats_q[RecordDepth];
-  logic [$clog2(RecordDepth)-1:0] record_write_q;
-  logic [$clog2(RecordDepth)-1:0] record_read_q;
+  record_t record_push_data;
+  record_t record_head;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_write_q <= '0;
-      record_read_q  <= '0;
-      record_count_q <= '0;
-    end else if (core_all_clear_i) begin
-      record_write_q <= '0;
-      record_read_q  <= '0;
-      record_count_q <= '0;
-    end else begin
-      if (record_push) begin
-        record_write_q <= record_write_q + 1'b1;
-      end
-      if (writer_encoder_record_pop_i) begin
-        record_read_q <= record_read_q + 1'b1;
-      end
-      record_count_q <= record_count_q + $bits(
-          record_count_q
-      )'(record_push) - $bits(
-          record_count_q
-      )'(writer_encoder_record_pop_i);
-    end
-  end
+  assign record_push_data = '{
+          counts: word_counts_q,
+          data_beats: pack_beats_q + PacketLenWidth'(beat_push)
+      };
 
-  always_ff @(posedge clk_i) begin
-    if (record_push) begin
-      record_counts_q[record_write_q] <= word_counts_q;
-      record_beats_q[record_write_q]  <= pack_beats_q + PacketLenWidth'(beat_push);
-    end
-  end
+  esn_fifo #(
+      .entry_t(record_t),
+      .Depth  (RecordDepth)
+  ) u_records (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (record_push),
+      .push_data_i(record_push_data),
+      .pop_i      (writer_encoder_record_pop_i),
+      .valid_o    (encoder_writer_record_valid_o),
+      .head_o     (record_head),
+      .full_o     (),
+      .count_o    (record_count)
+  );
 
-  assign encoder_writer_record_valid_o = (record_count_q != '0);
-  assign encoder_writer_counts_o = record_counts_q[record_read_q];
-  assign encoder_writer_data_beats_o = record_beats_q[record_read_q];
+  assign encoder_writer_counts_o = record_head.counts;
+  assign encoder_writer_data_beats_o = record_head.data_beats;
 
   // Items in flight behind the step sequencer
   always_comb begin
@@ -705,7 +678,7 @@ module esn_gap_row_encoder
   end
 
   assign idle_walk = !fetch_valid_q && !step_valid_q;
-  assign encoder_idle_o = idle_walk && (inflight_items == '0) && (beat_count_q == '0) &&
-      (record_count_q == '0);
+  assign encoder_idle_o = idle_walk && (inflight_items == '0) && (beat_count == '0) &&
+      (record_count == '0);
 
 endmodule

@@ -57,3 +57,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_core.sv" -match "*sched_all_ctx_valid*"
 lint_off -rule UNUSEDPARAM -file "*/esn_wfetch.sv" -match "*GroupIndex*"
 // The weight fetcher reads only the block geometry and the weight base of the layer
 lint_off -rule UNUSEDSIGNAL -file "*/esn_wfetch.sv" -match "*seq_all_cfg_i*"
+// A FIFO's flags and count are left open where its user does not need them
+lint_off -rule PINCONNECTEMPTY -file "*/esn_*.sv" -match "*'valid_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*/esn_*.sv" -match "*'full_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*/esn_*.sv" -match "*'count_o'*"

@@ -140,7 +140,7 @@ module esn_neuron
   addr_t charge_addr_q;
   addr_t fire_addr_q;
 
-  logic [SpikePtrWidth:0] spike_count_q;
+  logic [SpikePtrWidth:0] spike_count;
   logic [MembranePtrWidth:0] membrane_count_q;
   logic [3:0] inflight_rows;
   logic [3:0] inflight_membranes;
@@ -194,7 +194,7 @@ module esn_neuron
     if (read_membrane && hazard) begin
       accept = 1'b0;
     end
-    if (32'(spike_count_q) + 32'(inflight_rows) >= SpikeDepth) begin
+    if (32'(spike_count) + 32'(inflight_rows) >= SpikeDepth) begin
       accept = 1'b0;
     end
     if (accept_tag.write_membrane &&
@@ -300,9 +300,6 @@ module esn_neuron
   end
 
   // Spike rows to the encoder
-  spike_entry_t spike_fifo_q[SpikeDepth];
-  logic [SpikePtrWidth-1:0] spike_write_q;
-  logic [SpikePtrWidth-1:0] spike_read_q;
   spike_entry_t spike_head;
   spike_entry_t spike_push_entry;
   logic spike_pop;
@@ -320,37 +317,24 @@ module esn_neuron
     spike_push_entry.rows = fire_tag.rows;
   end
 
-  assign spike_head = spike_fifo_q[spike_read_q];
-  assign spike_pop  = neuron_encoder_valid_o && encoder_neuron_ready_i;
+  assign spike_pop = neuron_encoder_valid_o && encoder_neuron_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spike_write_q <= '0;
-      spike_read_q  <= '0;
-      spike_count_q <= '0;
-    end else if (core_all_clear_i) begin
-      spike_write_q <= '0;
-      spike_read_q  <= '0;
-      spike_count_q <= '0;
-    end else begin
-      if (fire_valid) begin
-        spike_write_q <= spike_write_q + 1'b1;
-      end
-      if (spike_pop) begin
-        spike_read_q <= spike_read_q + 1'b1;
-      end
-      spike_count_q <= spike_count_q + (SpikePtrWidth + 1)'(fire_valid) -
-          (SpikePtrWidth + 1)'(spike_pop);
-    end
-  end
+  esn_fifo #(
+      .entry_t(spike_entry_t),
+      .Depth  (SpikeDepth)
+  ) u_spikes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (fire_valid),
+      .push_data_i(spike_push_entry),
+      .pop_i      (spike_pop),
+      .valid_o    (neuron_encoder_valid_o),
+      .head_o     (spike_head),
+      .full_o     (),
+      .count_o    (spike_count)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (fire_valid) begin
-      spike_fifo_q[spike_write_q] <= spike_push_entry;
-    end
-  end
-
-  assign neuron_encoder_valid_o = (spike_count_q != '0);
   assign neuron_encoder_row_valid_o = spike_head.row_valid;
   assign neuron_encoder_ctx_first_o = spike_head.ctx_first;
   assign neuron_encoder_ctx_last_o = spike_head.ctx_last;
@@ -552,7 +536,7 @@ module esn_neuron
           last: (32'(count_beat_q) == CountBeats - 1)
       };
 
-  assign neuron_idle_o = (stage_valid_q == '0) && (spike_count_q == '0) &&
+  assign neuron_idle_o = (stage_valid_q == '0) && (spike_count == '0) &&
       (membrane_count_q == '0) && (membrane_state_q == WriteIdle) && !count_busy;
 
 endmodule

@@ -39,7 +39,6 @@ module esn_wfetch
   localparam int unsigned BurstWidth = $clog2(MaxBurstBeats + 1);
   localparam int unsigned OutstandingWidth = $clog2(MaxWeightReadsOutstanding + 1);
   localparam int unsigned RunQueueDepth = 2;
-  localparam int unsigned QueueCountWidth = $clog2(RunQueueDepth + 1);
   localparam int unsigned LastBeat = WeightBlockBeats - 1;
 
   typedef logic [BlockNumWidth-1:0] block_num_t;
@@ -233,37 +232,27 @@ module esn_wfetch
   assign wfetch_dma_read_req_o.beats = DmaLenWidth'(req_len_q);
 
   // Run queue
-  run_t [RunQueueDepth-1:0] queue_q;
-  logic [QueueCountWidth-1:0] queue_count_q;
   logic queue_pop;
+  logic queue_valid;
   run_t queue_head;
 
   assign queue_push = (cmd_state_q == CmdAddress);
-  assign queue_full = (queue_count_q == QueueCountWidth'(RunQueueDepth));
-  assign queue_head = queue_q[0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_count_q <= '0;
-    end else if (core_all_clear_i) begin
-      queue_count_q <= '0;
-    end else begin
-      queue_count_q <= queue_count_q + QueueCountWidth'(queue_push) - QueueCountWidth'(queue_pop);
-    end
-  end
-
-  // The queue shifts towards entry 0 on a pop
-  always_ff @(posedge clk_i) begin
-    for (int n = 0; n < RunQueueDepth; n++) begin
-      logic [QueueCountWidth-1:0] fill;
-      fill = queue_count_q - QueueCountWidth'(queue_pop);
-      if (queue_push && n == int'(fill)) begin
-        queue_q[n] <= '{first: run_first_q, count: run_count_q};
-      end else if (queue_pop && n < RunQueueDepth - 1) begin
-        queue_q[n] <= queue_q[n+1];
-      end
-    end
-  end
+  esn_fifo #(
+      .entry_t(run_t),
+      .Depth  (RunQueueDepth)
+  ) u_runs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_all_clear_i),
+      .push_i     (queue_push),
+      .push_data_i('{first: run_first_q, count: run_count_q}),
+      .pop_i      (queue_pop),
+      .valid_o    (queue_valid),
+      .head_o     (queue_head),
+      .full_o     (queue_full),
+      .count_o    ()
+  );
 
   // Returning beats
   logic        ret_active_q;
@@ -325,7 +314,7 @@ module esn_wfetch
     end
   end
 
-  assign wfetch_seq_idle_o = (cmd_state_q == CmdIdle) && (queue_count_q == '0) && !ret_active_q
+  assign wfetch_seq_idle_o = (cmd_state_q == CmdIdle) && !queue_valid && !ret_active_q
       && (outstanding_q == '0) && (wfetch_spu_write_valid_o == '0);
 
 endmodule

@@ -156,7 +156,7 @@ module esn_bind;
       .commit_neuron_ctx_first_o (commit_neuron_ctx_first_o),
       .commit_neuron_ctx_last_o  (commit_neuron_ctx_last_o),
       .commit_neuron_row_o       (commit_neuron_row_o),
-      .fifo_count_i              (fifo_count_q),
+      .fifo_count_i              (fifo_count),
       .inflight_i                (inflight)
   );
 

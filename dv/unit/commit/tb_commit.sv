@@ -71,7 +71,7 @@ module tb_commit;
       .commit_neuron_ctx_first_o (commit_neuron_ctx_first_o),
       .commit_neuron_ctx_last_o  (commit_neuron_ctx_last_o),
       .commit_neuron_row_o       (commit_neuron_row_o),
-      .fifo_count_i              (fifo_count_q),
+      .fifo_count_i              (fifo_count),
       .inflight_i                (inflight)
   );
   bind esn_ram_1r1w esn_ram_1r1w_chk #(

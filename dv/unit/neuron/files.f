@@ -1,5 +1,6 @@
 rtl/esn_pkg.sv
 rtl/esn_ram_1r1w.sv
+rtl/esn_fifo.sv
 rtl/checkers/esn_ram_1r1w_chk.sv
 rtl/checkers/esn_neuron_chk.sv
 rtl/esn_neuron.sv
