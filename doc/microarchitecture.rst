@@ -56,6 +56,10 @@ runs. ``sched_all_ctx`` is the table of the four context slots.
 ``core_all_clear`` is a one-cycle pulse from the sequencer that returns every
 unit's control state to its reset value (it ends a flush). Units must treat
 it exactly like a reset of their control flops; RAM contents are left alone.
+An offer on a valid and ready handshake between units therefore ends at a
+clear as it would at a reset. A unit may drop valid in the cycle after the
+clear even though the offer was not taken, and the bound checkers do not
+require such an offer to be held across the clear cycle.
 
 Work decomposition
 ------------------

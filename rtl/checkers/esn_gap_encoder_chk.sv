@@ -91,9 +91,12 @@ module esn_gap_encoder_chk
   ))
   else $error("packet data changed under backpressure");
 
+  // A clear empties the neuron unit's spike FIFO like a reset, so a row offered in the clear
+  // cycle may go away
   input_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      neuron_encoder_valid_i && !encoder_neuron_ready_o |=> neuron_encoder_valid_i)
+      !core_all_clear_i && neuron_encoder_valid_i && !encoder_neuron_ready_o |=>
+      neuron_encoder_valid_i)
   else $error("spike row withdrawn before it was taken");
 
 endmodule

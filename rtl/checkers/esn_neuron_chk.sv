@@ -88,9 +88,10 @@ module esn_neuron_chk
     end
   end
 
+  // Offers end at a clear as they do at a reset
   encoder_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      encoder_valid_i && !encoder_ready_i |=> encoder_valid_i && $stable(
+      !core_all_clear_i && encoder_valid_i && !encoder_ready_i |=> encoder_valid_i && $stable(
       encoder_payload_i
   ))
   else $error("spike row changed under backpressure");
@@ -98,7 +99,7 @@ module esn_neuron_chk
   for (genvar client = 0; client < 2; client++) begin : g_client
     request_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_valid_i[client] && !req_ready_i[client] |=> req_valid_i[client] &&
+        !core_all_clear_i && req_valid_i[client] && !req_ready_i[client] |=> req_valid_i[client] &&
         $stable(
         req_i[client]
     ))
@@ -106,7 +107,7 @@ module esn_neuron_chk
 
     data_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        data_valid_i[client] && !data_ready_i[client] |=> data_valid_i[client] &&
+        !core_all_clear_i && data_valid_i[client] && !data_ready_i[client] |=> data_valid_i[client] &&
         $stable(
         data_i[client]
     ))
