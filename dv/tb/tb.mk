@@ -32,9 +32,7 @@ TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_strea
 
 # Known failures, one reason each:
 #   perf_target           the target layer reaches 0.27 of the 512-add peak, 0.35 is required
-#   top_abort_streamed    the encoder input_held and neuron encoder_stable checks fire on the
-#                         clear cycle of the flush after ABORT
-TB_KNOWN_FAIL := perf_target top_abort_streamed
+TB_KNOWN_FAIL := perf_target
 
 TB_K1 := k=1 s=1 wo=3; k=1 s=1 wo=4; k=1 s=1 wo=5; k=1 s=1 wo=6; k=1 s=1 wo=7; k=1 s=1 wo=8
 TB_K1_S2 := k=1 s=2 wo=3; k=1 s=2 wo=4; k=1 s=2 wo=5; k=1 s=2 wo=6; k=1 s=2 wo=7; k=1 s=2 wo=8
