@@ -59,3 +59,7 @@ lint_off -rule UNUSEDPARAM -file "*/esn_wfetch.sv" -match "*GroupIndex*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_wfetch.sv" -match "*seq_all_cfg_i*"
 // esn_mem has no binner and leaves the core's binner outputs open
 lint_off -rule PINCONNECTEMPTY -file "*/esn_mem.sv"
+// A FIFO's flags and count are left open where its user does not need them
+lint_off -rule PINCONNECTEMPTY -file "*/esn_*.sv" -match "*'valid_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*/esn_*.sv" -match "*'full_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*/esn_*.sv" -match "*'count_o'*"
