@@ -140,6 +140,27 @@ reads its beats itself later, so a full decoder never stops the others. The
 fetch unit works on one item at a time and acknowledges it before it takes
 the next.
 
+The fetch unit (``esn_fetch``) is built from four parts that hand work to
+each other through small queues:
+
+=======================  ====================================================
+Part                     Work
+=======================  ====================================================
+``esn_fetch_pair``       walks the kernel positions of the item, reads each
+                         block from the W-Buffer, queues the weight set, the
+                         tag and the row walker's job (two, four and two
+                         entries), releases W-Buffer slots, acknowledges items
+``esn_fetch_walker``     reads row table beats (one cached) and packet
+                         headers, at most six rows in flight
+``esn_fetch_header``     five stages from a packet header to the bit offset,
+                         codeword count and beat span of each column
+``esn_fetch_dispatch``   queues rows at the decoders, broadcasts data beats
+                         and owns the S-Buffer read port
+=======================  ====================================================
+
+The read port serves one request per cycle in this order: private decoder
+reads, broadcast beats, then table and header reads.
+
 Each of the eight gap decoders turns its channel's codewords into positions
 ``{row = r, col = x}``, several codewords per cycle, and keeps them in a FIFO
 whose first three entries are visible to the launch. A decoder drops a

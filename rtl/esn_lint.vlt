@@ -45,7 +45,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_neuron.sv" -match "*'membrane_head'*"
 lint_off -rule SYNCASYNCNET -file "*/checkers/esn_accum_chk.sv"
 lint_off -rule SYNCASYNCNET -file "*/checkers/esn_mask_filter_chk.sv"
 // The front end reads only the input shape, kernel and code width fields of the layer configuration
-lint_off -rule UNUSEDSIGNAL -file "*/esn_fetch.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_fetch_*.sv" -match "*'cfg'*"
+// The dispatcher and the gap decoders each read only their own fields of a row record
+lint_off -rule UNUSEDSIGNAL -file "*/esn_fetch*.sv" -match "*'record'*"
 // The mask loader reads only the mask addresses and C_out of the layer, and needs no row count
 lint_off -rule UNUSEDSIGNAL -file "*/esn_mbuf.sv" -match "*seq_all_cfg_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_mbuf.sv" -match "*seq_mbuf_load_i*"

@@ -204,9 +204,6 @@ module esn_bind;
       .fetch_sbuf_read_valid_o    (fetch_sbuf_read_valid_o),
       .sbuf_fetch_read_ready_i    (sbuf_fetch_read_ready_i),
       .fetch_sbuf_read_addr_o     (fetch_sbuf_read_addr_o),
-      .wfetch_fetch_write_valid_i (wfetch_fetch_write_valid_i),
-      .write_slot                 (wfetch_fetch_write_i.slot),
-      .fetch_wfetch_slot_free_o   (fetch_wfetch_slot_free_o),
       .fetch_launch_head_valid_o  (fetch_launch_head_valid_o),
       .launch_fetch_pop_i         (launch_fetch_pop_i),
       .fetch_launch_tag_valid_o   (fetch_launch_tag_valid_o),
@@ -214,12 +211,19 @@ module esn_bind;
       .fetch_accum_weights_valid_o(fetch_accum_weights_valid_o),
       .accum_fetch_weights_ready_i(accum_fetch_weights_ready_i),
       .fetch_accum_weights_o      (fetch_accum_weights_o),
-      .wbuf_read                  (wbuf_read),
-      .slot_q                     (slot_q),
-      .slot_valid                 (slot_valid),
-      .header_return              (header_return),
-      .header_present             (header_op.present),
-      .own_count                  (own_count)
+      .header_return              (read_walker_header_return),
+      .header_op                  (walker_header_op),
+      .sbuf_fetch_read_data_i     (sbuf_fetch_read_data_i)
+  );
+
+  bind esn_wbuf esn_wbuf_chk u_wbuf_chk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_valid_i(write_valid_i),
+      .write_slot   (write_i.slot),
+      .read_valid_i (read_valid_i),
+      .read_slot_i  (read_slot_i),
+      .slot_valid_o (slot_valid_o)
   );
 
   bind esn_gap_decoder esn_gap_decoder_chk #(

@@ -1,32 +1,27 @@
-// Checks on the SPU front end: ring reads, W-Buffer use, FIFOs and handshakes
+// Checks on the SPU front end: ring reads, packet counts, streams and handshakes
 module esn_fetch_chk
   import esn_pkg::*;
+  import esn_fetch_pkg::*;
 (
-    input logic                                              clk_i,
-    input logic                                              rst_ni,
-    input logic                                              core_all_clear_i,
-    input logic          [    SizeWidth-1:0]                 in_width,
-    input logic                                              sbuf_fetch_item_valid_i,
-    input logic                                              fetch_sbuf_item_ack_o,
-    input logic                                              fetch_sbuf_read_valid_o,
-    input logic                                              sbuf_fetch_read_ready_i,
-    input sbuf_addr_t                                        fetch_sbuf_read_addr_o,
-    input logic                                              wfetch_fetch_write_valid_i,
-    input logic          [WbufSlotWidth-1:0]                 write_slot,
-    input logic          [   WbufBlocks-1:0]                 fetch_wfetch_slot_free_o,
-    input logic          [   NumStreams-1:0][IssueWidth-1:0] fetch_launch_head_valid_o,
-    input logic          [   NumStreams-1:0][           1:0] launch_fetch_pop_i,
-    input logic                                              fetch_launch_tag_valid_o,
-    input logic                                              launch_fetch_tag_pop_i,
-    input logic                                              fetch_accum_weights_valid_o,
-    input logic                                              accum_fetch_weights_ready_i,
-    input pair_weights_t                                     fetch_accum_weights_o,
-    input logic                                              wbuf_read,
-    input logic          [WbufSlotWidth-1:0]                 slot_q,
-    input logic          [   WbufBlocks-1:0]                 slot_valid,
-    input logic                                              header_return,
-    input col_vec_t                                          header_present,
-    input logic          [   NumStreams-1:0][           7:0] own_count
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input logic                                           core_all_clear_i,
+    input logic          [ SizeWidth-1:0]                 in_width,
+    input logic                                           sbuf_fetch_item_valid_i,
+    input logic                                           fetch_sbuf_item_ack_o,
+    input logic                                           fetch_sbuf_read_valid_o,
+    input logic                                           sbuf_fetch_read_ready_i,
+    input sbuf_addr_t                                     fetch_sbuf_read_addr_o,
+    input logic          [NumStreams-1:0][IssueWidth-1:0] fetch_launch_head_valid_o,
+    input logic          [NumStreams-1:0][           1:0] launch_fetch_pop_i,
+    input logic                                           fetch_launch_tag_valid_o,
+    input logic                                           launch_fetch_tag_pop_i,
+    input logic                                           fetch_accum_weights_valid_o,
+    input logic                                           accum_fetch_weights_ready_i,
+    input pair_weights_t                                  fetch_accum_weights_o,
+    input logic                                           header_return,
+    input row_op_t                                        header_op,
+    input beat_t                                          sbuf_fetch_read_data_i
 );
 
   // Ring read port
@@ -50,21 +45,16 @@ module esn_fetch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_sbuf_item_ack_o |=> !fetch_sbuf_item_ack_o);
 
-  // W-Buffer: the fetcher writes free slots, the walker reads valid ones
-  write_to_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !wfetch_fetch_write_valid_i || fetch_wfetch_slot_free_o[write_slot])
-  else $error("weight write into slot %0d while it is valid", write_slot);
-
-  read_of_valid_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !wbuf_read || slot_valid[slot_q]);
-
   // A row that passed the loader checks has counts of at most W_in
+  logic [15:0][7:0] counts;
   col_vec_t count_high;
+
+  assign counts = sbuf_fetch_read_data_i;
 
   always_comb begin
     for (int col = 0; col < NumStreams; col++) begin
-      count_high[col] = header_present[col] && own_count[col] > in_width;
+      count_high[col] = header_op.present[col] &&
+          counts[4*(col>>1)+int'(header_op.channel[col][1:0])] > in_width;
     end
   end
 

@@ -849,9 +849,9 @@ module tb_fetch_env
 
         // Coverage of the less common paths
         private_rows += $countones(u_dut.desc_valid & u_dut.desc_private);
-        if (u_dut.record_pop && u_dut.escape && u_dut.blocked != '0) escapes++;
-        if (read_valid && read_ready && $countones(u_dut.request_mask_q) > 1) shared_beats++;
-        if (read_valid && read_ready && u_dut.request_kind_q == 2'd0) table_reads++;
+        if (u_dut.u_dispatch.record_pop && u_dut.u_dispatch.escape && u_dut.u_dispatch.blocked != '0) escapes++;
+        if (read_valid && read_ready && $countones(u_dut.u_dispatch.request_mask_q) > 1) shared_beats++;
+        if (read_valid && read_ready && u_dut.u_dispatch.request_kind_q == 2'd0) table_reads++;
 
         // Launch: emit only positions that every stream has reached, as the merge does
         for (int col = 0; col < NumStreams; col++) begin
@@ -1067,58 +1067,7 @@ endmodule
 
 module tb_fetch;
 
-  // Checkers, bound as in the full design
-  bind esn_fetch esn_fetch_chk u_fetch_chk (
-      .clk_i                      (clk_i),
-      .rst_ni                     (rst_ni),
-      .core_all_clear_i           (core_all_clear_i),
-      .in_width                   (seq_all_cfg_i.in_width),
-      .sbuf_fetch_item_valid_i    (sbuf_fetch_item_valid_i),
-      .fetch_sbuf_item_ack_o      (fetch_sbuf_item_ack_o),
-      .fetch_sbuf_read_valid_o    (fetch_sbuf_read_valid_o),
-      .sbuf_fetch_read_ready_i    (sbuf_fetch_read_ready_i),
-      .fetch_sbuf_read_addr_o     (fetch_sbuf_read_addr_o),
-      .wfetch_fetch_write_valid_i (wfetch_fetch_write_valid_i),
-      .write_slot                 (wfetch_fetch_write_i.slot),
-      .fetch_wfetch_slot_free_o   (fetch_wfetch_slot_free_o),
-      .fetch_launch_head_valid_o  (fetch_launch_head_valid_o),
-      .launch_fetch_pop_i         (launch_fetch_pop_i),
-      .fetch_launch_tag_valid_o   (fetch_launch_tag_valid_o),
-      .launch_fetch_tag_pop_i     (launch_fetch_tag_pop_i),
-      .fetch_accum_weights_valid_o(fetch_accum_weights_valid_o),
-      .accum_fetch_weights_ready_i(accum_fetch_weights_ready_i),
-      .fetch_accum_weights_o      (fetch_accum_weights_o),
-      .wbuf_read                  (wbuf_read),
-      .slot_q                     (slot_q),
-      .slot_valid                 (slot_valid),
-      .header_return              (header_return),
-      .header_present             (header_op.present),
-      .own_count                  (own_count)
-  );
-
-  bind esn_gap_decoder esn_gap_decoder_chk #(
-      .QueueDepth(QueueDepth),
-      .BeatSlots (BeatSlots),
-      .OutDepth  (OutDepth)
-  ) u_gap_decoder_chk (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .desc_valid_i   (desc_valid_i),
-      .desc_ready_o   (desc_ready_o),
-      .read_valid_o   (read_valid_o),
-      .read_grant_i   (read_grant_i),
-      .beat_valid_i   (beat_valid_i),
-      .queue_count_q  (queue_count_q),
-      .pending_count_q(pending_count_q),
-      .slot_count_q   (slot_count_q),
-      .beats_used_q   (beats_used_q),
-      .out_count_q    (out_count_q),
-      .reserved_q     (reserved_q),
-      .pop_i          (pop_i),
-      .beat_pops      (beat_pops),
-      .row_done       (row_done),
-      .cur_beats_q    (cur_beats_q)
-  );
+  esn_bind u_bind ();
 
   logic clk;
   logic rst_n;

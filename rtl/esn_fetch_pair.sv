@@ -1,0 +1,422 @@
+// Pair sequencer of the SPU fetch unit.
+// We take one window item at a time and walk the kernel positions of this SPU's parity. Each
+// pair waits for its weight block, reads the nine beats from the W-Buffer, and queues a weight
+// set for the accumulator, a tag for the launch and a job for the row walker. The last input
+// block of a window position ends with a null pair that closes the context.
+module esn_fetch_pair
+  import esn_pkg::*;
+  import esn_fetch_pkg::*;
+#(
+    parameter int unsigned GroupIndex = 0,
+    parameter int unsigned SpuIndex   = 0
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            core_all_clear_i,
+    input  layer_cfg_t                      seq_all_cfg_i,
+    input  ctx_job_t      [NumContexts-1:0] sched_all_ctx_i,
+    input  logic                            sbuf_fetch_item_valid_i,
+    input  window_item_t                    sbuf_fetch_item_i,
+    output logic                            fetch_sbuf_item_ack_o,
+    input  logic                            wfetch_fetch_write_valid_i,
+    input  wbuf_write_t                     wfetch_fetch_write_i,
+    output logic          [ WbufBlocks-1:0] fetch_wfetch_slot_free_o,
+    output logic                            fetch_launch_tag_valid_o,
+    output pair_tag_t                       fetch_launch_tag_o,
+    input  logic                            launch_fetch_tag_pop_i,
+    output logic                            fetch_accum_weights_valid_o,
+    input  logic                            accum_fetch_weights_ready_i,
+    output pair_weights_t                   fetch_accum_weights_o,
+    // Pair jobs and the window of the item in work
+    output logic                            pair_walker_item_start_o,
+    output fetch_window_t                   pair_walker_window_o,
+    output logic                            pair_walker_job_valid_o,
+    output pair_job_t                       pair_walker_job_o,
+    input  logic                            walker_pair_job_pop_i,
+    // Every read of the item has returned
+    input  logic                            fetch_pair_drained_i,
+    output logic                            pair_fetch_busy_o
+);
+
+  localparam int unsigned TagDepth = 4;
+  localparam int unsigned WeightDepth = 2;
+  localparam int unsigned JobDepth = 2;
+  localparam logic [KernelPosWidth-1:0] SpuParity = KernelPosWidth'(SpuIndex & 1);
+
+  logic clear;
+  assign clear = core_all_clear_i;
+
+  layer_cfg_t cfg;
+  assign cfg = seq_all_cfg_i;
+
+  pair_state_e pair_state_q;
+  window_item_t item_q;
+  logic tile_slot_q;
+  logic [CoordWidth-1:0] tile_row_first_q;
+  logic [TileRowWidth:0] tile_rows_q;
+  logic [CoordWidth-1:0] window_row_first_q;
+  logic group_exists_q;
+  logic group_active_q;
+  logic [10:0] ib_base_q;
+  logic [KernelPosWidth-1:0] pp_q;
+  logic [KernelWidth-1:0] kernel_row_q;
+  logic [KernelWidth-1:0] kernel_col_q;
+  logic [WbufSlotWidth-1:0] slot_q;
+  logic [3:0] read_beat_q;
+  logic return_valid_q;
+  logic [3:0] return_beat_q;
+  col_vec_t block_present_q;
+  logic ack_q;
+
+  // Block header decode
+  logic [NumStreams-1:0][ChannelWidth-1:0] header_channel;
+  col_vec_t header_present;
+  beat_t wbuf_data;
+  logic [WbufBlocks-1:0] slot_valid;
+
+  esn_widx_decoder u_widx_decoder (
+      .header_i     (wbuf_data[6*(NumStreams/2)-1:0]),
+      .ib_i         (item_q.ib),
+      .in_channels_i(cfg.in_channels),
+      .channel_o    (header_channel),
+      .present_o    (header_present)
+  );
+
+  // FIFO state shared with the sequencer
+  logic [$clog2(TagDepth+1)-1:0] tag_count_q;
+  logic [$clog2(WeightDepth+1)-1:0] weight_count_q;
+  logic [$clog2(JobDepth+1)-1:0] job_count_q;
+  logic pair_room;
+  logic pair_start;
+  logic pair_commit;
+  logic null_commit;
+  logic release_one;
+  logic release_all;
+  logic release_wait;
+  logic wbuf_read;
+
+  logic [KernelWidth:0] next_kernel_col;
+
+  assign next_kernel_col = {1'b0, kernel_col_q} + (KernelWidth + 1)'(2);
+  assign pair_room = int'(tag_count_q) < TagDepth && int'(weight_count_q) < WeightDepth &&
+      int'(job_count_q) < JobDepth;
+  assign pair_start = pair_state_q == PairWait && pp_q < cfg.kernel_positions && pair_room &&
+      slot_valid[slot_q];
+  assign wbuf_read = pair_state_q == PairRead && read_beat_q < 4'(WeightBlockBeats);
+  assign pair_commit = return_valid_q && return_beat_q == 4'(WeightBlockBeats - 1);
+  assign null_commit = pair_state_q == PairNull && pair_room;
+  assign release_one = pair_commit && item_q.release_ib && !cfg.weights_resident;
+  // Slots of this SPU in a resident pass: j < n_ib * k^2 of our parity use slots 0 .. count-1.
+  // A pass whose tiles give this group no entries never waits for its blocks, so the final
+  // release waits until they have all landed, or a late block would stay valid into the next pass.
+  logic [11:0] pass_blocks;
+  logic [11:0] pass_slot_count;
+  logic [WbufBlocks-1:0] pass_slots_q;
+  logic pass_written;
+
+  assign pass_blocks = 12'(cfg.in_blocks) * 12'(cfg.kernel_positions);
+  assign pass_slot_count = (pass_blocks + 12'(SpuParity == '0)) >> 1;
+  assign pass_written = (slot_valid & pass_slots_q) == pass_slots_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < WbufBlocks; slot++) begin
+      pass_slots_q[slot] <= 12'(slot) < pass_slot_count;
+    end
+  end
+
+  assign release_wait = item_q.release_all && group_exists_q && cfg.weights_resident;
+  assign release_all  = pair_state_q == PairFinish && release_wait && pass_written;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_state_q <= PairIdle;
+      item_q <= '0;
+      tile_slot_q <= 1'b0;
+      tile_row_first_q <= '0;
+      tile_rows_q <= '0;
+      window_row_first_q <= '0;
+      group_exists_q <= 1'b0;
+      group_active_q <= 1'b0;
+      ib_base_q <= '0;
+      pp_q <= '0;
+      kernel_row_q <= '0;
+      kernel_col_q <= '0;
+      slot_q <= '0;
+      read_beat_q <= '0;
+      ack_q <= 1'b0;
+    end else if (clear) begin
+      pair_state_q <= PairIdle;
+      item_q <= '0;
+      tile_slot_q <= 1'b0;
+      tile_row_first_q <= '0;
+      tile_rows_q <= '0;
+      window_row_first_q <= '0;
+      group_exists_q <= 1'b0;
+      group_active_q <= 1'b0;
+      ib_base_q <= '0;
+      pp_q <= '0;
+      kernel_row_q <= '0;
+      kernel_col_q <= '0;
+      slot_q <= '0;
+      read_beat_q <= '0;
+      ack_q <= 1'b0;
+    end else begin
+      ack_q <= 1'b0;
+      unique case (pair_state_q)
+        PairIdle: begin
+          // The item queue pops on the acknowledge edge, so skip the cycle after it
+          if (sbuf_fetch_item_valid_i && !ack_q) begin
+            item_q <= sbuf_fetch_item_i;
+            tile_slot_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].tile_slot;
+            tile_row_first_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].tile_row_first;
+            tile_rows_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].tile_rows;
+            window_row_first_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].window_row_first;
+            group_exists_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_exists[GroupIndex];
+            group_active_q <=
+                sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_exists[GroupIndex] &&
+                sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_entries[GroupIndex] != '0;
+            ib_base_q <= 11'(sbuf_fetch_item_i.ib) * 11'(cfg.kernel_positions);
+            pair_state_q <= PairSetup;
+          end
+        end
+        PairSetup: begin
+          // First pair of our parity: pp is 0 or 1, so kernel row 0
+          pp_q <= KernelPosWidth'(ib_base_q[0]) ^ SpuParity;
+          kernel_row_q <= '0;
+          kernel_col_q <= KernelWidth'(ib_base_q[0] ^ SpuParity[0]);
+          slot_q <= WbufSlotWidth'((ib_base_q + 11'(ib_base_q[0] ^ SpuParity[0])) >> 1);
+          pair_state_q <= group_active_q ? PairWait : PairFinish;
+        end
+        PairWait: begin
+          if (pp_q >= cfg.kernel_positions) begin
+            pair_state_q <= PairFinish;
+          end else if (pair_start) begin
+            read_beat_q  <= '0;
+            pair_state_q <= PairRead;
+          end
+        end
+        PairRead: begin
+          if (wbuf_read) begin
+            read_beat_q <= read_beat_q + 4'd1;
+          end
+          if (pair_commit) begin
+            pp_q   <= pp_q + KernelPosWidth'(2);
+            slot_q <= slot_q + 1'b1;
+            if (next_kernel_col >= {1'b0, cfg.kernel}) begin
+              kernel_col_q <= KernelWidth'(next_kernel_col - {1'b0, cfg.kernel});
+              kernel_row_q <= kernel_row_q + 1'b1;
+            end else begin
+              kernel_col_q <= KernelWidth'(next_kernel_col);
+            end
+            pair_state_q <= PairWait;
+          end
+        end
+        PairFinish: begin
+          if (!release_wait || pass_written) begin
+            pair_state_q <= item_q.last_ib ? PairNull : PairDrain;
+          end
+        end
+        PairNull: begin
+          if (null_commit) begin
+            pair_state_q <= PairDrain;
+          end
+        end
+        PairDrain: begin
+          if (fetch_pair_drained_i && job_count_q == '0) begin
+            ack_q <= 1'b1;
+            pair_state_q <= PairIdle;
+          end
+        end
+        default: pair_state_q <= PairIdle;
+      endcase
+    end
+  end
+
+  assign fetch_sbuf_item_ack_o = ack_q;
+
+  // W-Buffer read returns
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_valid_q <= 1'b0;
+      return_beat_q  <= '0;
+    end else if (clear) begin
+      return_valid_q <= 1'b0;
+      return_beat_q  <= '0;
+    end else begin
+      return_valid_q <= wbuf_read;
+      return_beat_q  <= read_beat_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (return_valid_q && return_beat_q == '0) begin
+      block_present_q <= header_present;
+    end
+  end
+
+  esn_wbuf u_wbuf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .write_valid_i  (wfetch_fetch_write_valid_i),
+      .write_i        (wfetch_fetch_write_i),
+      .slot_valid_o   (slot_valid),
+      .read_valid_i   (wbuf_read),
+      .read_slot_i    (slot_q),
+      .read_beat_i    (read_beat_q),
+      .read_data_o    (wbuf_data),
+      .release_valid_i(release_one),
+      .release_slot_i (slot_q),
+      .release_all_i  (release_all)
+  );
+
+  assign fetch_wfetch_slot_free_o = ~slot_valid;
+
+  // Weight sets for the accumulator
+  pair_weights_t weights_q[WeightDepth];
+  logic [$clog2(WeightDepth)-1:0] weight_write_ptr_q;
+  logic [$clog2(WeightDepth)-1:0] weight_read_ptr_q;
+  logic weight_pop;
+
+  assign weight_pop = fetch_accum_weights_valid_o && accum_fetch_weights_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (return_valid_q && return_beat_q != '0) begin
+      weights_q[weight_write_ptr_q].weights[return_beat_q-1] <= wbuf_data;
+    end
+    if (pair_commit) begin
+      weights_q[weight_write_ptr_q].col_valid <= block_present_q;
+    end
+    if (null_commit) begin
+      weights_q[weight_write_ptr_q].col_valid <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_write_ptr_q <= '0;
+      weight_read_ptr_q <= '0;
+      weight_count_q <= '0;
+    end else if (clear) begin
+      weight_write_ptr_q <= '0;
+      weight_read_ptr_q <= '0;
+      weight_count_q <= '0;
+    end else begin
+      if (pair_commit || null_commit) begin
+        weight_write_ptr_q <= weight_write_ptr_q + 1'b1;
+      end
+      if (weight_pop) begin
+        weight_read_ptr_q <= weight_read_ptr_q + 1'b1;
+      end
+      weight_count_q <= weight_count_q + 2'(pair_commit || null_commit) - 2'(weight_pop);
+    end
+  end
+
+  assign fetch_accum_weights_valid_o = weight_count_q != '0;
+  assign fetch_accum_weights_o = weights_q[weight_read_ptr_q];
+
+  // Pair tags for the launch
+  pair_tag_t tags_q[TagDepth];
+  logic [$clog2(TagDepth)-1:0] tag_write_ptr_q;
+  logic [$clog2(TagDepth)-1:0] tag_read_ptr_q;
+  pair_tag_t tag_push;
+
+  always_comb begin
+    tag_push.ctx_slot = item_q.ctx_slot;
+    tag_push.tile_slot = tile_slot_q;
+    tag_push.kernel_col = null_commit ? '0 : kernel_col_q;
+    tag_push.ctx_end = null_commit;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_commit || null_commit) begin
+      tags_q[tag_write_ptr_q] <= tag_push;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_write_ptr_q <= '0;
+      tag_read_ptr_q <= '0;
+      tag_count_q <= '0;
+    end else if (clear) begin
+      tag_write_ptr_q <= '0;
+      tag_read_ptr_q <= '0;
+      tag_count_q <= '0;
+    end else begin
+      if (pair_commit || null_commit) begin
+        tag_write_ptr_q <= tag_write_ptr_q + 1'b1;
+      end
+      if (launch_fetch_tag_pop_i) begin
+        tag_read_ptr_q <= tag_read_ptr_q + 1'b1;
+      end
+      tag_count_q <= tag_count_q + 3'(pair_commit || null_commit) - 3'(launch_fetch_tag_pop_i);
+    end
+  end
+
+  assign fetch_launch_tag_valid_o = tag_count_q != '0;
+  assign fetch_launch_tag_o = tags_q[tag_read_ptr_q];
+
+  // Pair jobs for the row walker
+  pair_job_t jobs_q[JobDepth];
+  logic [$clog2(JobDepth)-1:0] job_write_ptr_q;
+  logic [$clog2(JobDepth)-1:0] job_read_ptr_q;
+  // The walker starts on a pair as soon as its header is decoded
+  pair_job_t job_push;
+  logic job_commit;
+
+  assign job_commit = (return_valid_q && return_beat_q == '0) || null_commit;
+
+
+  always_comb begin
+    job_push.is_null = null_commit;
+    job_push.kernel_row = kernel_row_q;
+    job_push.kernel_col = kernel_col_q;
+    job_push.present = null_commit ? '0 : header_present;
+    for (int col = 0; col < NumStreams; col++) begin
+      job_push.channel[col] = header_channel[col][3:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_commit) begin
+      jobs_q[job_write_ptr_q] <= job_push;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_write_ptr_q <= '0;
+      job_read_ptr_q <= '0;
+      job_count_q <= '0;
+    end else if (clear) begin
+      job_write_ptr_q <= '0;
+      job_read_ptr_q <= '0;
+      job_count_q <= '0;
+    end else begin
+      if (job_commit) begin
+        job_write_ptr_q <= job_write_ptr_q + 1'b1;
+      end
+      if (walker_pair_job_pop_i) begin
+        job_read_ptr_q <= job_read_ptr_q + 1'b1;
+      end
+      job_count_q <= job_count_q + 2'(job_commit) - 2'(walker_pair_job_pop_i);
+    end
+  end
+
+  assign pair_walker_job_o = jobs_q[job_read_ptr_q];
+
+  assign pair_walker_job_valid_o = job_count_q != '0;
+
+  always_comb begin
+    pair_walker_window_o.ring_base = item_q.ring_base;
+    pair_walker_window_o.tile_row_first = tile_row_first_q;
+    pair_walker_window_o.tile_rows = tile_rows_q;
+    pair_walker_window_o.window_row_first = window_row_first_q;
+  end
+
+  assign pair_walker_item_start_o = pair_state_q == PairSetup;
+  assign pair_fetch_busy_o = tag_count_q != '0 || pair_state_q == PairRead ||
+      (pair_state_q == PairWait && pp_q < cfg.kernel_positions);
+
+endmodule

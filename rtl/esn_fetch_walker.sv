@@ -1,0 +1,267 @@
+// Row walker of the SPU fetch unit.
+// For each pair job we step through the tile's input rows of the pair's kernel row, read the
+// row table beat that covers the row (one beat holds four rows and stays cached), and request
+// the packet header of every row that has one. Row ops wait in a small queue for their headers.
+// An end-of-pair marker follows the last row, and columns without a channel get theirs first.
+module esn_fetch_walker
+  import esn_pkg::*;
+  import esn_fetch_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          core_all_clear_i,
+    input  layer_cfg_t    seq_all_cfg_i,
+    input  logic          pair_walker_item_start_i,
+    input  fetch_window_t pair_walker_window_i,
+    input  logic          pair_walker_job_valid_i,
+    input  pair_job_t     pair_walker_job_i,
+    output logic          walker_pair_job_pop_o,
+    // Table and header reads, returns in order
+    output logic          walker_read_valid_o,
+    output sbuf_addr_t    walker_read_addr_o,
+    output read_kind_e    walker_read_kind_o,
+    input  logic          read_walker_grant_i,
+    input  logic          read_walker_table_return_i,
+    input  logic          read_walker_header_return_i,
+    input  beat_t         sbuf_fetch_read_data_i,
+    // Head row op and end-of-pair markers for the header pipeline
+    output row_op_t       walker_header_op_o,
+    output logic          walker_header_eop_valid_o,
+    output col_vec_t      walker_header_eop_mask_o,
+    input  logic          header_walker_token_return_i,
+    output logic          walker_fetch_idle_o
+);
+
+  localparam int unsigned RowTokens = 6;
+  localparam int unsigned TokenWidth = $clog2(RowTokens + 1);
+
+  logic clear;
+  assign clear = core_all_clear_i;
+
+  layer_cfg_t cfg;
+  assign cfg = seq_all_cfg_i;
+
+  fetch_window_t window;
+  assign window = pair_walker_window_i;
+
+  logic walk_grant;
+  logic table_return;
+  logic header_return;
+  assign walk_grant = read_walker_grant_i;
+  assign table_return = read_walker_table_return_i;
+  assign header_return = read_walker_header_return_i;
+
+  typedef enum logic [2:0] {
+    WalkIdle,
+    WalkStart,
+    WalkRow,
+    WalkTable,
+    WalkEnd
+  } walk_state_e;
+
+  walk_state_e walk_state_q;
+  pair_job_t walk_job_q;
+  logic [TileRowWidth:0] walk_row_q;
+  logic signed [9:0] walk_y_q;
+  logic signed [9:0] walk_window_row_q;
+  logic cache_valid_q;
+  logic [4:0] cache_index_q;
+  beat_t cache_beat_q;
+  logic [TokenWidth-1:0] tokens_used_q;
+  logic token_free;
+
+  row_op_t ops_q[RowTokens];
+  logic [$clog2(RowTokens)-1:0] op_write_ptr_q;
+  logic [$clog2(RowTokens)-1:0] op_read_ptr_q;
+  logic [TokenWidth-1:0] op_count_q;
+  row_op_t op_push;
+  logic op_push_valid;
+
+  logic signed [9:0] first_y;
+  logic signed [9:0] row_step;
+  logic row_in_map;
+  logic [4:0] table_index;
+  logic cache_hit;
+  logic table_valid;
+  sbuf_addr_t table_offset;
+  logic row_advance;
+  logic eop_slot;
+
+  assign row_step = cfg.stride2 ? 10'sd2 : 10'sd1;
+  assign first_y = cfg.stride2 ? $signed(
+      {2'b00, window.tile_row_first, 1'b0}
+  ) : $signed(
+      {3'b000, window.tile_row_first}
+  );
+  assign row_in_map = walk_y_q >= 0 && walk_y_q < $signed({2'b00, cfg.in_height});
+  assign table_index = walk_window_row_q[6:2];
+  assign cache_hit = cache_valid_q && cache_index_q == table_index;
+  assign table_valid = cache_beat_q[32*walk_window_row_q[1:0]+31];
+  assign table_offset = cache_beat_q[32*walk_window_row_q[1:0]+:SbufAddrWidth];
+  assign token_free = tokens_used_q < TokenWidth'(RowTokens);
+  // An end of pair waits for every header in flight, so it cannot pass one in the pipeline
+  assign eop_slot = token_free && op_count_q == '0;
+
+  always_comb begin
+    walker_read_valid_o = 1'b0;
+    walker_read_addr_o = '0;
+    walker_read_kind_o = ReadTable;
+    row_advance = 1'b0;
+    op_push_valid = 1'b0;
+    if (walk_state_q == WalkRow && walk_row_q != window.tile_rows) begin
+      if (!row_in_map) begin
+        row_advance = 1'b1;
+      end else if (!cache_hit) begin
+        walker_read_valid_o = 1'b1;
+        walker_read_addr_o  = ring_add(window.ring_base, BeatIndexWidth'(table_index));
+      end else if (!table_valid) begin
+        row_advance = 1'b1;
+      end else if (token_free) begin
+        walker_read_valid_o = 1'b1;
+        walker_read_addr_o = table_offset;
+        walker_read_kind_o = ReadHeader;
+        row_advance = walk_grant;
+        op_push_valid = walk_grant;
+      end
+    end
+  end
+
+  always_comb begin
+    op_push.row = walk_row_q[TileRowWidth-1:0];
+    op_push.kernel_col = walk_job_q.kernel_col;
+    op_push.data_addr = ring_add(table_offset, BeatIndexWidth'(1));
+    op_push.present = walk_job_q.present;
+    op_push.channel = walk_job_q.channel;
+  end
+
+  always_comb begin
+    walker_header_eop_valid_o = 1'b0;
+    walker_header_eop_mask_o = '0;
+    walker_pair_job_pop_o = 1'b0;
+    if (walk_state_q == WalkStart) begin
+      walker_header_eop_mask_o = walk_job_q.is_null ? '1 : ~walk_job_q.present;
+      walker_header_eop_valid_o = eop_slot && walker_header_eop_mask_o != '0;
+      walker_pair_job_pop_o = (eop_slot || walker_header_eop_mask_o == '0) &&
+          (walk_job_q.is_null || walk_job_q.present == '0);
+    end else if (walk_state_q == WalkEnd) begin
+      walker_header_eop_mask_o = walk_job_q.present;
+      walker_header_eop_valid_o = eop_slot;
+      walker_pair_job_pop_o = eop_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_state_q <= WalkIdle;
+      walk_job_q <= '0;
+      walk_row_q <= '0;
+      walk_y_q <= '0;
+      walk_window_row_q <= '0;
+      cache_valid_q <= 1'b0;
+      cache_index_q <= '0;
+    end else if (clear) begin
+      walk_state_q <= WalkIdle;
+      walk_job_q <= '0;
+      walk_row_q <= '0;
+      walk_y_q <= '0;
+      walk_window_row_q <= '0;
+      cache_valid_q <= 1'b0;
+      cache_index_q <= '0;
+    end else begin
+      if (pair_walker_item_start_i) begin
+        cache_valid_q <= 1'b0;
+      end
+      unique case (walk_state_q)
+        WalkIdle: begin
+          if (pair_walker_job_valid_i) begin
+            walk_job_q   <= pair_walker_job_i;
+            walk_state_q <= WalkStart;
+          end
+        end
+        WalkStart: begin
+          walk_row_q <= '0;
+          walk_y_q <= first_y - $signed({8'b0, cfg.pad}) + $signed({7'b0, walk_job_q.kernel_row});
+          walk_window_row_q <= first_y - $signed(
+              {8'b0, cfg.pad}
+          ) + $signed(
+              {7'b0, walk_job_q.kernel_row}
+          ) - $signed(
+              {3'b0, window.window_row_first}
+          );
+          if (walker_pair_job_pop_o) begin
+            walk_state_q <= WalkIdle;
+          end else if (eop_slot || walker_header_eop_mask_o == '0) begin
+            walk_state_q <= WalkRow;
+          end
+        end
+        WalkRow: begin
+          if (walk_row_q == window.tile_rows) begin
+            walk_state_q <= WalkEnd;
+          end else if (walker_read_valid_o && walker_read_kind_o == ReadTable && walk_grant) begin
+            cache_index_q <= table_index;
+            walk_state_q  <= WalkTable;
+          end else if (row_advance) begin
+            walk_row_q <= walk_row_q + 1'b1;
+            walk_y_q <= walk_y_q + row_step;
+            walk_window_row_q <= walk_window_row_q + row_step;
+          end
+        end
+        WalkTable: begin
+          if (table_return) begin
+            cache_valid_q <= 1'b1;
+            walk_state_q  <= WalkRow;
+          end
+        end
+        WalkEnd: begin
+          if (walker_pair_job_pop_o) begin
+            walk_state_q <= WalkIdle;
+          end
+        end
+        default: walk_state_q <= WalkIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_return) begin
+      cache_beat_q <= sbuf_fetch_read_data_i;
+    end
+  end
+
+  // Row ops wait here for their headers, which return in order
+  always_ff @(posedge clk_i) begin
+    if (op_push_valid) begin
+      ops_q[op_write_ptr_q] <= op_push;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_write_ptr_q <= '0;
+      op_read_ptr_q <= '0;
+      op_count_q <= '0;
+      tokens_used_q <= '0;
+    end else if (clear) begin
+      op_write_ptr_q <= '0;
+      op_read_ptr_q <= '0;
+      op_count_q <= '0;
+      tokens_used_q <= '0;
+    end else begin
+      if (op_push_valid) begin
+        op_write_ptr_q <= (op_write_ptr_q == ($clog2(RowTokens))'(RowTokens - 1)) ? '0 :
+            op_write_ptr_q + 1'b1;
+      end
+      if (header_return) begin
+        op_read_ptr_q <= (op_read_ptr_q == ($clog2(RowTokens))'(RowTokens - 1)) ? '0 :
+            op_read_ptr_q + 1'b1;
+      end
+      op_count_q <= op_count_q + TokenWidth'(op_push_valid) - TokenWidth'(header_return);
+      tokens_used_q <= tokens_used_q + TokenWidth'(op_push_valid || walker_header_eop_valid_o) -
+          TokenWidth'(header_walker_token_return_i);
+    end
+  end
+
+  assign walker_header_op_o  = ops_q[op_read_ptr_q];
+  assign walker_fetch_idle_o = walk_state_q == WalkIdle && op_count_q == '0;
+
+endmodule

@@ -90,6 +90,5 @@ flow configuration, the constraints and a timing report script.
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage, formal or mutant targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
-| `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
 | `make lint elab test` takes about 16 minutes on 8 cores (`.ci/run`, 960 s), against an aim of 10 | The full design verilates to a large C++ model; the testbench builds it with `-fno-inline` at Verilator's default optimization. |
 | Performance at 99% sparsity is read-bound in the fetch unit | About 0.75 S-Buffer reads per cycle per SPU; the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
