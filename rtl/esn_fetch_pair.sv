@@ -83,9 +83,9 @@ module esn_fetch_pair
   );
 
   // FIFO state shared with the sequencer
-  logic [$clog2(TagDepth+1)-1:0] tag_count_q;
-  logic [$clog2(WeightDepth+1)-1:0] weight_count_q;
-  logic [$clog2(JobDepth+1)-1:0] job_count_q;
+  logic tag_full;
+  logic weight_full;
+  logic job_full;
   logic pair_room;
   logic pair_start;
   logic pair_commit;
@@ -98,8 +98,7 @@ module esn_fetch_pair
   logic [KernelWidth:0] next_kernel_col;
 
   assign next_kernel_col = {1'b0, kernel_col_q} + (KernelWidth + 1)'(2);
-  assign pair_room = int'(tag_count_q) < TagDepth && int'(weight_count_q) < WeightDepth &&
-      int'(job_count_q) < JobDepth;
+  assign pair_room = !tag_full && !weight_full && !job_full;
   assign pair_start = pair_state_q == PairWait && pp_q < cfg.kernel_positions && pair_room &&
       slot_valid[slot_q];
   assign wbuf_read = pair_state_q == PairRead && read_beat_q < 4'(WeightBlockBeats);
@@ -222,7 +221,7 @@ module esn_fetch_pair
           end
         end
         PairDrain: begin
-          if (fetch_pair_drained_i && job_count_q == '0) begin
+          if (fetch_pair_drained_i && !pair_walker_job_valid_o) begin
             ack_q <= 1'b1;
             pair_state_q <= PairIdle;
           end
@@ -272,53 +271,42 @@ module esn_fetch_pair
 
   assign fetch_wfetch_slot_free_o = ~slot_valid;
 
-  // Weight sets for the accumulator
-  pair_weights_t weights_q[WeightDepth];
-  logic [$clog2(WeightDepth)-1:0] weight_write_ptr_q;
-  logic [$clog2(WeightDepth)-1:0] weight_read_ptr_q;
-  logic weight_pop;
+  // Weight sets for the accumulator. Beats 1 to 7 wait in a staging register, and the set
+  // enters the queue with beat 8 as it returns.
+  logic [WeightBlockBeats-3:0][BeatWidth-1:0] weight_stage_q;
+  pair_weights_t weight_push;
+  logic set_commit;
 
-  assign weight_pop = fetch_accum_weights_valid_o && accum_fetch_weights_ready_i;
+  assign set_commit = pair_commit || null_commit;
 
   always_ff @(posedge clk_i) begin
-    if (return_valid_q && return_beat_q != '0) begin
-      weights_q[weight_write_ptr_q].weights[return_beat_q-1] <= wbuf_data;
-    end
-    if (pair_commit) begin
-      weights_q[weight_write_ptr_q].col_valid <= block_present_q;
-    end
-    if (null_commit) begin
-      weights_q[weight_write_ptr_q].col_valid <= '0;
+    if (return_valid_q && return_beat_q != '0 && return_beat_q != 4'(WeightBlockBeats - 1)) begin
+      weight_stage_q[return_beat_q-1] <= wbuf_data;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      weight_write_ptr_q <= '0;
-      weight_read_ptr_q <= '0;
-      weight_count_q <= '0;
-    end else if (clear) begin
-      weight_write_ptr_q <= '0;
-      weight_read_ptr_q <= '0;
-      weight_count_q <= '0;
-    end else begin
-      if (pair_commit || null_commit) begin
-        weight_write_ptr_q <= weight_write_ptr_q + 1'b1;
-      end
-      if (weight_pop) begin
-        weight_read_ptr_q <= weight_read_ptr_q + 1'b1;
-      end
-      weight_count_q <= weight_count_q + 2'(pair_commit || null_commit) - 2'(weight_pop);
-    end
+  always_comb begin
+    weight_push.weights   = {wbuf_data, weight_stage_q};
+    weight_push.col_valid = null_commit ? '0 : block_present_q;
   end
 
-  assign fetch_accum_weights_valid_o = weight_count_q != '0;
-  assign fetch_accum_weights_o = weights_q[weight_read_ptr_q];
+  esn_fifo #(
+      .entry_t(pair_weights_t),
+      .Depth  (WeightDepth)
+  ) u_weight_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .push_i     (set_commit),
+      .push_data_i(weight_push),
+      .pop_i      (fetch_accum_weights_valid_o && accum_fetch_weights_ready_i),
+      .valid_o    (fetch_accum_weights_valid_o),
+      .head_o     (fetch_accum_weights_o),
+      .full_o     (weight_full),
+      .count_o    ()
+  );
 
   // Pair tags for the launch
-  pair_tag_t tags_q[TagDepth];
-  logic [$clog2(TagDepth)-1:0] tag_write_ptr_q;
-  logic [$clog2(TagDepth)-1:0] tag_read_ptr_q;
   pair_tag_t tag_push;
 
   always_comb begin
@@ -328,45 +316,27 @@ module esn_fetch_pair
     tag_push.ctx_end = null_commit;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (pair_commit || null_commit) begin
-      tags_q[tag_write_ptr_q] <= tag_push;
-    end
-  end
+  esn_fifo #(
+      .entry_t(pair_tag_t),
+      .Depth  (TagDepth)
+  ) u_tag_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .push_i     (set_commit),
+      .push_data_i(tag_push),
+      .pop_i      (launch_fetch_tag_pop_i),
+      .valid_o    (fetch_launch_tag_valid_o),
+      .head_o     (fetch_launch_tag_o),
+      .full_o     (tag_full),
+      .count_o    ()
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_write_ptr_q <= '0;
-      tag_read_ptr_q <= '0;
-      tag_count_q <= '0;
-    end else if (clear) begin
-      tag_write_ptr_q <= '0;
-      tag_read_ptr_q <= '0;
-      tag_count_q <= '0;
-    end else begin
-      if (pair_commit || null_commit) begin
-        tag_write_ptr_q <= tag_write_ptr_q + 1'b1;
-      end
-      if (launch_fetch_tag_pop_i) begin
-        tag_read_ptr_q <= tag_read_ptr_q + 1'b1;
-      end
-      tag_count_q <= tag_count_q + 3'(pair_commit || null_commit) - 3'(launch_fetch_tag_pop_i);
-    end
-  end
-
-  assign fetch_launch_tag_valid_o = tag_count_q != '0;
-  assign fetch_launch_tag_o = tags_q[tag_read_ptr_q];
-
-  // Pair jobs for the row walker
-  pair_job_t jobs_q[JobDepth];
-  logic [$clog2(JobDepth)-1:0] job_write_ptr_q;
-  logic [$clog2(JobDepth)-1:0] job_read_ptr_q;
-  // The walker starts on a pair as soon as its header is decoded
+  // Pair jobs for the row walker, pushed as soon as the block header is decoded
   pair_job_t job_push;
   logic job_commit;
 
   assign job_commit = (return_valid_q && return_beat_q == '0) || null_commit;
-
 
   always_comb begin
     job_push.is_null = null_commit;
@@ -378,35 +348,22 @@ module esn_fetch_pair
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (job_commit) begin
-      jobs_q[job_write_ptr_q] <= job_push;
-    end
-  end
+  esn_fifo #(
+      .entry_t(pair_job_t),
+      .Depth  (JobDepth)
+  ) u_job_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .push_i     (job_commit),
+      .push_data_i(job_push),
+      .pop_i      (walker_pair_job_pop_i),
+      .valid_o    (pair_walker_job_valid_o),
+      .head_o     (pair_walker_job_o),
+      .full_o     (job_full),
+      .count_o    ()
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_write_ptr_q <= '0;
-      job_read_ptr_q <= '0;
-      job_count_q <= '0;
-    end else if (clear) begin
-      job_write_ptr_q <= '0;
-      job_read_ptr_q <= '0;
-      job_count_q <= '0;
-    end else begin
-      if (job_commit) begin
-        job_write_ptr_q <= job_write_ptr_q + 1'b1;
-      end
-      if (walker_pair_job_pop_i) begin
-        job_read_ptr_q <= job_read_ptr_q + 1'b1;
-      end
-      job_count_q <= job_count_q + 2'(job_commit) - 2'(walker_pair_job_pop_i);
-    end
-  end
-
-  assign pair_walker_job_o = jobs_q[job_read_ptr_q];
-
-  assign pair_walker_job_valid_o = job_count_q != '0;
 
   always_comb begin
     pair_walker_window_o.ring_base = item_q.ring_base;
@@ -416,7 +373,7 @@ module esn_fetch_pair
   end
 
   assign pair_walker_item_start_o = pair_state_q == PairSetup;
-  assign pair_fetch_busy_o = tag_count_q != '0 || pair_state_q == PairRead ||
+  assign pair_fetch_busy_o = fetch_launch_tag_valid_o || pair_state_q == PairRead ||
       (pair_state_q == PairWait && pp_q < cfg.kernel_positions);
 
 endmodule

@@ -48,6 +48,8 @@ lint_off -rule SYNCASYNCNET -file "*/checkers/esn_mask_filter_chk.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_fetch_*.sv" -match "*'cfg'*"
 // The dispatcher and the gap decoders each read only their own fields of a row record
 lint_off -rule UNUSEDSIGNAL -file "*/esn_fetch*.sv" -match "*'record'*"
+// The pair sequencer needs only the full flags of its queues
+lint_off -rule PINCONNECTEMPTY -file "*/esn_fetch_pair.sv" -match "*count_o*"
 // The mask loader reads only the mask addresses and C_out of the layer, and needs no row count
 lint_off -rule UNUSEDSIGNAL -file "*/esn_mbuf.sv" -match "*seq_all_cfg_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_mbuf.sv" -match "*seq_mbuf_load_i*"

@@ -1,6 +1,22 @@
 // Checker bindings for simulation
 module esn_bind;
 
+  bind esn_fifo esn_fifo_chk #(
+      .Depth(Depth),
+      .Width($bits(entry_t))
+  ) u_fifo_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .push_i     (push_i),
+      .push_data_i(push_data_i),
+      .pop_i      (pop_i),
+      .valid_o    (valid_o),
+      .head_o     (head_o),
+      .full_o     (full_o),
+      .count_o    (count_o)
+  );
+
   bind esn_ram_1r1w esn_ram_1r1w_chk #(
       .Depth (Depth),
       .Slices(Slices)

@@ -1,6 +1,7 @@
 rtl/esn_pkg.sv
 rtl/esn_fetch_pkg.sv
 rtl/esn_ram_1r1w.sv
+rtl/esn_fifo.sv
 rtl/esn_widx_decoder.sv
 rtl/esn_wbuf.sv
 rtl/esn_gap_decoder.sv
@@ -10,6 +11,7 @@ rtl/esn_fetch_header.sv
 rtl/esn_fetch_dispatch.sv
 rtl/esn_fetch.sv
 rtl/checkers/esn_ram_1r1w_chk.sv
+rtl/checkers/esn_fifo_chk.sv
 rtl/checkers/esn_wbuf_chk.sv
 rtl/checkers/esn_fetch_chk.sv
 rtl/checkers/esn_gap_decoder_chk.sv

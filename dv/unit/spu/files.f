@@ -2,6 +2,7 @@ rtl/esn_pkg.sv
 rtl/esn_fetch_pkg.sv
 rtl/esn_ram_1p.sv
 rtl/esn_ram_1r1w.sv
+rtl/esn_fifo.sv
 rtl/esn_widx_decoder.sv
 rtl/esn_gap_decoder.sv
 rtl/esn_wbuf.sv
@@ -18,6 +19,7 @@ rtl/esn_accum.sv
 rtl/esn_spu.sv
 rtl/esn_wfetch.sv
 rtl/checkers/esn_ram_1r1w_chk.sv
+rtl/checkers/esn_fifo_chk.sv
 rtl/checkers/esn_wbuf_chk.sv
 rtl/checkers/esn_fetch_chk.sv
 rtl/checkers/esn_gap_decoder_chk.sv
