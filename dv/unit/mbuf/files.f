@@ -2,4 +2,5 @@ rtl/esn_pkg.sv
 rtl/esn_ram_1r1w.sv
 rtl/esn_mbuf.sv
 rtl/checkers/esn_ram_1r1w_chk.sv
+rtl/checkers/esn_fifo_chk.sv
 rtl/checkers/esn_bind.sv

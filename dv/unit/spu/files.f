@@ -27,4 +27,5 @@ rtl/checkers/esn_mask_filter_chk.sv
 rtl/checkers/esn_accum_chk.sv
 rtl/checkers/esn_launch_chk.sv
 rtl/checkers/esn_spu_chk.sv
+rtl/checkers/esn_fifo_chk.sv
 rtl/checkers/esn_bind.sv
