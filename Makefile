@@ -10,6 +10,7 @@ YOSYS ?= yosys
 PYTHON ?= python3
 
 RTL_MEM := $(shell sed -e 's/\#.*//' rtl/esn_mem.f)
+TOPS := esn_mem esn_sensor
 
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl -Iinclude
@@ -26,8 +27,11 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 all: lint elab test
 
 lint:
-	$(VERILATOR) --lint-only -Wall -Irtl rtl/esn_lint.vlt $(RTL_MEM) --top-module esn_mem
-	$(SLANG) -q --top esn_mem $(RTL_MEM)
+	@for top in $(TOPS); do \
+	  files="$$(sed -e 's/#.*//' rtl/$$top.f)"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl rtl/esn_lint.vlt $$files --top-module $$top || exit 1; \
+	  $(SLANG) -q --top $$top $$files || exit 1; \
+	done
 
 elab:
 	TMPDIR=/tmp $(YOSYS) -q -c syn/elab.tcl

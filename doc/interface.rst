@@ -42,7 +42,7 @@ A reset clears every register to its reset value and abandons any layer,
 burst or stream word in progress. The AXI slave must be reset together with
 the block, because a burst that was cut short is never completed. After
 reset the block sweeps its partial-sum memories to zero (64 cycles) and the
-binner sweeps its bitmaps (8,192 cycles). Neither sweep delays register
+binner sweeps both bitmaps together, one row per cycle (128 cycles). Neither sweep delays register
 access: APB transfers complete from the first cycle after reset, and a
 ``START`` written in that cycle is accepted at once. Descriptor and table
 reads may begin during the sweep; computation waits for its end.
@@ -477,9 +477,11 @@ Bits     Field           Meaning
 63       ``marker``      0: event, 1: time marker (advances time only)
 =======  ==============  ==================================================
 
-A word is accepted when ``tvalid`` and ``tready`` are both high. ``tready``
-is low during reset, during a bitmap sweep, while ``BIN_CTRL.ENABLE`` is
-clear, and while a word is held because the next window has no free bitmap.
+A word is accepted when ``tvalid`` and ``tready`` are both high. Accepted
+words wait in a queue of two and are binned in order, one per cycle. ``tready``
+is low during reset, during a bitmap sweep, during a flush, while
+``BIN_CTRL.ENABLE`` is clear, and while two words wait. A word that waits
+when the binner is disabled or flushed is discarded with the open window.
 
 Windows
 ~~~~~~~
@@ -502,17 +504,20 @@ accepted word, in order:
    ``BIN_EVENTS`` counts it. A marker changes no bitmap.
 
 The idle timeout closes the open window when ``BIN_IDLE`` cycles (nonzero)
-pass without an accepted word while it is open. The next word then opens a
+pass in a row in which the window is open with its bitmap free, no word
+waits and none is accepted. The next word then opens a
 new window at its own timestamp, as in step 1. For example, with ``L = 100``
 and a window opened at ``s = 4,294,967,250``, a word stamped 30 has
 ``d = 76`` and is binned, a word stamped 60 has ``d = 106`` and closes the
 window (``s`` becomes 54), and a word stamped 4,294,967,200 is then
 backwards and dropped.
 
-A closed window needs the other bitmap for the next one. When that bitmap is
-still waiting for its scan, the word that would open the next window is held
-with ``tready`` low. A window that closes with no event still produces a
-timestep with no spikes.
+A closed window needs the other bitmap for the next one. While that bitmap is
+still waiting for its scan or being read, the word at the head of the queue
+is held whatever its timestamp (``BIN_STATUS.HELD``), and ``tready`` falls
+once a second word waits behind it. A window that closes with no event still
+produces a timestep with no spikes. A word far in the future closes one empty
+window every two cycles.
 
 Scans and input regions
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -527,9 +532,11 @@ is written by the same rules as the block's output regions (directory,
 packets in row order from offset ``D``, ``EXT`` only as needed, zero
 directory padding). The bitmap is cleared as it is scanned.
 
-A set is *full* from the end of its ``T``-th scan until the chain that reads
-it has completed its first layer or has stopped with an error or abort; it is
-then *empty* again. A closed window whose set is full is not scanned, so its
+A set's ``T``-th scan ends when every write of the set's regions has its
+response. The set is *full* from then until the chain that reads it has completed
+its first layer or has stopped with an error or abort; it is then *empty*
+again. The bitmap is free for a new window as soon as its last row has been
+read, before the scan's writes end. A closed window whose set is full is not scanned, so its
 bitmap stays busy. With both bitmaps busy the stream is held.
 
 The first layer of chain ``k`` must read what the binner writes: its
@@ -575,7 +582,8 @@ Writing ``BIN_CTRL.ENABLE`` from 0 to 1 sweeps both bitmaps to zero (as
 after reset), clears the binner counters, opens no window, sets ``t = 0`` with
 set 0 next to fill, marks both sets empty and drops any pending request. A
 set whose chain is running is the exception: it stays full until that chain
-releases it as above. ``tready`` rises when the sweep ends
+releases it as above. When a scan from before the last disable is still
+reading its bitmap, the sweep starts after its last row. ``tready`` rises when the sweep ends
 (``BIN_STATUS.SWEEPING`` falls).
 
 Clearing ``ENABLE`` drops ``tready`` from the next cycle and discards the open
@@ -627,5 +635,8 @@ Offset  Name                  Type  Reset  Meaning
 ======  ====================  ====  =====  ====================================
 
 Addresses and strides must be multiples of 16 (bits [3:0] read as zero).
+``BIN_WINDOW`` and ``BIN_IDLE`` read back as written, and the unused bits of
+``BIN_SHAPE`` read as zero. ``BIN_STATUS.t`` and the set bit show the window
+that is open or, with none open, the one the next word will open.
 Settings outside their ranges give undefined results. ``BIN_STATUS`` bit 0
 is also set during the sweep after reset, although ``ENABLE`` is clear then.

@@ -1,50 +1,83 @@
 // Engine core: sequencer, scheduler, DMA, buffers and the four output-channel groups
 module esn_core
   import esn_pkg::*;
-(
-    input  logic         clk_i,
-    input  logic         rst_ni,
+#(
+    parameter bit HasBinner = 1'b0
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // APB slave
-    input  logic         apb_psel_i,
-    input  logic         apb_penable_i,
-    input  logic         apb_pwrite_i,
-    input  logic  [11:0] apb_paddr_i,
-    input  logic  [31:0] apb_pwdata_i,
-    input  logic  [ 3:0] apb_pstrb_i,
-    output logic         apb_pready_o,
-    output logic  [31:0] apb_prdata_o,
-    output logic         apb_pslverr_o,
-    output logic         irq_o,
+    input  logic                          apb_psel_i,
+    input  logic                          apb_penable_i,
+    input  logic                          apb_pwrite_i,
+    input  logic       [            11:0] apb_paddr_i,
+    input  logic       [            31:0] apb_pwdata_i,
+    input  logic       [             3:0] apb_pstrb_i,
+    output logic                          apb_pready_o,
+    output logic       [            31:0] apb_prdata_o,
+    output logic                          apb_pslverr_o,
+    output logic                          irq_o,
     // AXI4 master
-    output logic  [ 3:0] m_axi_arid_o,
-    output addr_t        m_axi_araddr_o,
-    output logic  [ 7:0] m_axi_arlen_o,
-    output logic  [ 2:0] m_axi_arsize_o,
-    output logic  [ 1:0] m_axi_arburst_o,
-    output logic         m_axi_arvalid_o,
-    input  logic         m_axi_arready_i,
-    input  logic  [ 3:0] m_axi_rid_i,
-    input  beat_t        m_axi_rdata_i,
-    input  logic  [ 1:0] m_axi_rresp_i,
-    input  logic         m_axi_rlast_i,
-    input  logic         m_axi_rvalid_i,
-    output logic         m_axi_rready_o,
-    output logic  [ 3:0] m_axi_awid_o,
-    output addr_t        m_axi_awaddr_o,
-    output logic  [ 7:0] m_axi_awlen_o,
-    output logic  [ 2:0] m_axi_awsize_o,
-    output logic  [ 1:0] m_axi_awburst_o,
-    output logic         m_axi_awvalid_o,
-    input  logic         m_axi_awready_i,
-    output beat_t        m_axi_wdata_o,
-    output strb_t        m_axi_wstrb_o,
-    output logic         m_axi_wlast_o,
-    output logic         m_axi_wvalid_o,
-    input  logic         m_axi_wready_i,
-    input  logic  [ 3:0] m_axi_bid_i,
-    input  logic  [ 1:0] m_axi_bresp_i,
-    input  logic         m_axi_bvalid_i,
-    output logic         m_axi_bready_o
+    output logic       [             3:0] m_axi_arid_o,
+    output addr_t                         m_axi_araddr_o,
+    output logic       [             7:0] m_axi_arlen_o,
+    output logic       [             2:0] m_axi_arsize_o,
+    output logic       [             1:0] m_axi_arburst_o,
+    output logic                          m_axi_arvalid_o,
+    input  logic                          m_axi_arready_i,
+    input  logic       [             3:0] m_axi_rid_i,
+    input  beat_t                         m_axi_rdata_i,
+    input  logic       [             1:0] m_axi_rresp_i,
+    input  logic                          m_axi_rlast_i,
+    input  logic                          m_axi_rvalid_i,
+    output logic                          m_axi_rready_o,
+    output logic       [             3:0] m_axi_awid_o,
+    output addr_t                         m_axi_awaddr_o,
+    output logic       [             7:0] m_axi_awlen_o,
+    output logic       [             2:0] m_axi_awsize_o,
+    output logic       [             1:0] m_axi_awburst_o,
+    output logic                          m_axi_awvalid_o,
+    input  logic                          m_axi_awready_i,
+    output beat_t                         m_axi_wdata_o,
+    output strb_t                         m_axi_wstrb_o,
+    output logic                          m_axi_wlast_o,
+    output logic                          m_axi_wvalid_o,
+    input  logic                          m_axi_wready_i,
+    input  logic       [             3:0] m_axi_bid_i,
+    input  logic       [             1:0] m_axi_bresp_i,
+    input  logic                          m_axi_bvalid_i,
+    output logic                          m_axi_bready_o,
+    // Binner registers and chain starts
+    output logic                          regs_bin_write_o,
+    output logic       [             3:0] regs_bin_index_o,
+    output logic       [            31:0] regs_bin_wdata_o,
+    input  logic       [            31:0] bin_regs_rdata_i,
+    input  logic                          bin_regs_class_i,
+    input  logic                          bin_regs_start_valid_i,
+    input  addr_t                         bin_regs_chain_base_i,
+    output logic                          regs_bin_start_ready_o,
+    // Chain events for the binner
+    output logic                          seq_bin_first_layer_done_o,
+    output logic                          seq_bin_stop_o,
+    output logic                          seq_bin_flushing_o,
+    output logic                          core_bin_clear_o,
+    output logic                          seq_bin_class_start_o,
+    output addr_t                         seq_bin_class_base_o,
+    output logic       [ChannelWidth-1:0] seq_bin_class_channels_o,
+    input  logic                          bin_seq_class_done_i,
+    // Binner DMA clients
+    input  logic                          bin_dma_write_req_valid_i,
+    output logic                          dma_bin_write_req_ready_o,
+    input  dma_req_t                      bin_dma_write_req_i,
+    input  logic                          bin_dma_write_data_valid_i,
+    output logic                          dma_bin_write_data_ready_o,
+    input  dma_wdata_t                    bin_dma_write_data_i,
+    output logic                          dma_bin_write_done_o,
+    input  logic                          bin_dma_read_req_valid_i,
+    output logic                          dma_bin_read_req_ready_o,
+    input  dma_req_t                      bin_dma_read_req_i,
+    output logic                          dma_bin_read_valid_o,
+    output beat_t                         dma_bin_read_data_o
 );
 
   // Global control
@@ -88,6 +121,10 @@ module esn_core
   logic [NumWriteClients-1:0] client_dma_write_data_valid;
   logic [NumWriteClients-1:0] dma_client_write_data_ready;
   dma_wdata_t [NumWriteClients-1:0] client_dma_write_data;
+
+  // Sequencer's own descriptor and row pointer reads
+  logic [1:0] seq_dma_read_req_valid;
+  dma_req_t [1:0] seq_dma_read_req;
 
   // Sequencer to buffers and scheduler
   logic seq_mbuf_load_valid;
@@ -145,7 +182,9 @@ module esn_core
   logic [NumSpus-1:0] spu_regs_busy;
   logic [NumSpus-1:0] spu_regs_stream_error;
 
-  esn_regs u_regs (
+  esn_regs #(
+      .HasBinner(HasBinner)
+  ) u_regs (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .apb_psel_i               (apb_psel_i),
@@ -172,56 +211,99 @@ module esn_core
       .spu_regs_stream_error_i  (spu_regs_stream_error),
       .spu_regs_events_i        (spu_regs_events),
       .spu_regs_adds_i          (spu_regs_adds),
-      .spu_regs_busy_i          (spu_regs_busy)
+      .spu_regs_busy_i          (spu_regs_busy),
+      .regs_bin_write_o         (regs_bin_write_o),
+      .regs_bin_index_o         (regs_bin_index_o),
+      .regs_bin_wdata_o         (regs_bin_wdata_o),
+      .bin_regs_rdata_i         (bin_regs_rdata_i),
+      .bin_regs_class_i         (bin_regs_class_i),
+      .bin_regs_start_valid_i   (bin_regs_start_valid_i),
+      .bin_regs_chain_base_i    (bin_regs_chain_base_i),
+      .regs_bin_start_ready_o   (regs_bin_start_ready_o)
   );
 
-  esn_seq u_seq (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .regs_seq_start_i        (regs_seq_start),
-      .regs_seq_abort_i        (regs_seq_abort),
-      .regs_seq_chain_base_i   (regs_seq_chain_base),
-      .seq_regs_busy_o         (seq_regs_busy),
-      .seq_regs_flushing_o     (seq_regs_flushing),
-      .seq_regs_done_o         (seq_regs_done),
-      .seq_regs_error_o        (seq_regs_error),
-      .seq_regs_error_code_o   (seq_regs_error_code),
-      .seq_regs_error_addr_o   (seq_regs_error_addr),
-      .seq_regs_layer_done_o   (seq_regs_layer_done),
-      .seq_dma_flush_o         (seq_dma_flush),
-      .dma_seq_idle_i          (dma_seq_idle),
-      .dma_seq_writes_pending_i(dma_seq_writes_pending),
-      .dma_seq_error_i         (dma_seq_error),
-      .dma_seq_error_write_i   (dma_seq_error_write),
-      .dma_seq_error_addr_i    (dma_seq_error_addr),
-      .seq_all_clear_o         (core_all_clear),
-      .seq_all_cfg_o           (seq_all_cfg),
-      .seq_dma_read_req_valid_o(client_dma_read_req_valid[RdRowptr:RdDescriptor]),
-      .dma_seq_read_req_ready_i(dma_client_read_req_ready[RdRowptr:RdDescriptor]),
-      .seq_dma_read_req_o      (client_dma_read_req[RdRowptr:RdDescriptor]),
-      .dma_seq_read_valid_i    (dma_client_read_valid[RdRowptr:RdDescriptor]),
-      .dma_seq_read_last_i     (dma_client_read_last),
-      .dma_seq_read_data_i     (dma_client_read_data),
-      .seq_mbuf_load_valid_o   (seq_mbuf_load_valid),
-      .mbuf_seq_load_ready_i   (mbuf_seq_load_ready),
-      .seq_mbuf_load_o         (seq_mbuf_load),
-      .mbuf_seq_load_done_i    (mbuf_seq_load_done),
-      .seq_sbuf_load_valid_o   (seq_sbuf_load_valid),
-      .sbuf_seq_load_ready_i   (sbuf_seq_load_ready),
-      .seq_sbuf_load_o         (seq_sbuf_load),
-      .sbuf_seq_idle_i         (sbuf_seq_idle),
-      .seq_wfetch_cmd_valid_o  (seq_wfetch_cmd_valid),
-      .wfetch_seq_cmd_ready_i  (wfetch_seq_cmd_ready),
-      .seq_wfetch_cmd_o        (seq_wfetch_cmd),
-      .wfetch_seq_idle_i       (wfetch_seq_idle),
-      .seq_sched_alloc_valid_o (seq_sched_alloc_valid),
-      .sched_seq_alloc_ready_i (sched_seq_alloc_ready),
-      .seq_sched_alloc_job_o   (seq_sched_alloc_job),
-      .sched_seq_alloc_slot_i  (sched_seq_alloc_slot),
-      .sched_seq_tile_busy_i   (sched_seq_tile_busy),
-      .sched_seq_idle_i        (sched_seq_idle),
-      .group_seq_idle_i        (group_seq_idle)
+  esn_seq #(
+      .ClassStream(HasBinner)
+  ) u_seq (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .regs_seq_start_i          (regs_seq_start),
+      .regs_seq_abort_i          (regs_seq_abort),
+      .regs_seq_chain_base_i     (regs_seq_chain_base),
+      .seq_regs_busy_o           (seq_regs_busy),
+      .seq_regs_flushing_o       (seq_regs_flushing),
+      .seq_regs_done_o           (seq_regs_done),
+      .seq_regs_error_o          (seq_regs_error),
+      .seq_regs_error_code_o     (seq_regs_error_code),
+      .seq_regs_error_addr_o     (seq_regs_error_addr),
+      .seq_regs_layer_done_o     (seq_regs_layer_done),
+      .seq_bin_first_layer_done_o(seq_bin_first_layer_done_o),
+      .seq_bin_class_start_o     (seq_bin_class_start_o),
+      .seq_bin_class_base_o      (seq_bin_class_base_o),
+      .seq_bin_class_channels_o  (seq_bin_class_channels_o),
+      .bin_seq_class_done_i      (bin_seq_class_done_i),
+      .seq_dma_flush_o           (seq_dma_flush),
+      .dma_seq_idle_i            (dma_seq_idle),
+      .dma_seq_writes_pending_i  (dma_seq_writes_pending),
+      .dma_seq_error_i           (dma_seq_error),
+      .dma_seq_error_write_i     (dma_seq_error_write),
+      .dma_seq_error_addr_i      (dma_seq_error_addr),
+      .seq_all_clear_o           (core_all_clear),
+      .seq_all_cfg_o             (seq_all_cfg),
+      .seq_dma_read_req_valid_o  (seq_dma_read_req_valid),
+      .dma_seq_read_req_ready_i  (dma_client_read_req_ready[RdRowptr:RdDescriptor]),
+      .seq_dma_read_req_o        (seq_dma_read_req),
+      .dma_seq_read_valid_i      (dma_client_read_valid[RdRowptr:RdDescriptor]),
+      .dma_seq_read_last_i       (dma_client_read_last),
+      .dma_seq_read_data_i       (dma_client_read_data),
+      .seq_mbuf_load_valid_o     (seq_mbuf_load_valid),
+      .mbuf_seq_load_ready_i     (mbuf_seq_load_ready),
+      .seq_mbuf_load_o           (seq_mbuf_load),
+      .mbuf_seq_load_done_i      (mbuf_seq_load_done),
+      .seq_sbuf_load_valid_o     (seq_sbuf_load_valid),
+      .sbuf_seq_load_ready_i     (sbuf_seq_load_ready),
+      .seq_sbuf_load_o           (seq_sbuf_load),
+      .sbuf_seq_idle_i           (sbuf_seq_idle),
+      .seq_wfetch_cmd_valid_o    (seq_wfetch_cmd_valid),
+      .wfetch_seq_cmd_ready_i    (wfetch_seq_cmd_ready),
+      .seq_wfetch_cmd_o          (seq_wfetch_cmd),
+      .wfetch_seq_idle_i         (wfetch_seq_idle),
+      .seq_sched_alloc_valid_o   (seq_sched_alloc_valid),
+      .sched_seq_alloc_ready_i   (sched_seq_alloc_ready),
+      .seq_sched_alloc_job_o     (seq_sched_alloc_job),
+      .sched_seq_alloc_slot_i    (sched_seq_alloc_slot),
+      .sched_seq_tile_busy_i     (sched_seq_tile_busy),
+      .sched_seq_idle_i          (sched_seq_idle),
+      .group_seq_idle_i          (group_seq_idle)
   );
+
+  // The class-count read-back shares the descriptor read client, which is free while the
+  // sequencer holds the end of the chain for the class frame.
+  always_comb begin
+    client_dma_read_req_valid[RdRowptr:RdDescriptor] = seq_dma_read_req_valid;
+    client_dma_read_req[RdRowptr:RdDescriptor] = seq_dma_read_req;
+    if (bin_dma_read_req_valid_i) begin
+      client_dma_read_req_valid[RdDescriptor] = 1'b1;
+      client_dma_read_req[RdDescriptor] = bin_dma_read_req_i;
+    end
+  end
+
+  assign dma_bin_read_req_ready_o = dma_client_read_req_ready[RdDescriptor];
+  assign dma_bin_read_valid_o = dma_client_read_valid[RdDescriptor];
+  assign dma_bin_read_data_o = dma_client_read_data;
+
+  // Binner scan writes
+  assign client_dma_write_req_valid[WrBinner] = bin_dma_write_req_valid_i;
+  assign client_dma_write_req[WrBinner] = bin_dma_write_req_i;
+  assign client_dma_write_data_valid[WrBinner] = bin_dma_write_data_valid_i;
+  assign client_dma_write_data[WrBinner] = bin_dma_write_data_i;
+  assign dma_bin_write_req_ready_o = dma_client_write_req_ready[WrBinner];
+  assign dma_bin_write_data_ready_o = dma_client_write_data_ready[WrBinner];
+
+  // Chain events
+  assign seq_bin_stop_o = seq_regs_error;
+  assign seq_bin_flushing_o = seq_regs_flushing;
+  assign core_bin_clear_o = core_all_clear;
 
   esn_sched u_sched (
       .clk_i                     (clk_i),
@@ -253,6 +335,7 @@ module esn_core
       .dma_seq_error_o              (dma_seq_error),
       .dma_seq_error_write_o        (dma_seq_error_write),
       .dma_seq_error_addr_o         (dma_seq_error_addr),
+      .dma_bin_write_done_o         (dma_bin_write_done_o),
       .client_dma_read_req_valid_i  (client_dma_read_req_valid),
       .dma_client_read_req_ready_o  (dma_client_read_req_ready),
       .client_dma_read_req_i        (client_dma_read_req),

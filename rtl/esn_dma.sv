@@ -12,6 +12,8 @@ module esn_dma
     output logic                             dma_seq_error_o,
     output logic                             dma_seq_error_write_o,
     output addr_t                            dma_seq_error_addr_o,
+    // Response to the last burst of a binner write request
+    output logic                             dma_bin_write_done_o,
     // Read clients in rd_client_e order, each asking only with room for every beat
     input  logic       [ NumReadClients-1:0] client_dma_read_req_valid_i,
     output logic       [ NumReadClients-1:0] dma_client_read_req_ready_o,
@@ -107,6 +109,7 @@ module esn_dma
       .write_pending_o              (write_pending),
       .write_error_o                (write_error),
       .write_error_addr_o           (write_error_addr),
+      .write_binner_done_o          (dma_bin_write_done_o),
       .client_dma_write_req_valid_i (client_dma_write_req_valid_i),
       .dma_client_write_req_ready_o (dma_client_write_req_ready_o),
       .client_dma_write_req_i       (client_dma_write_req_i),

@@ -14,6 +14,7 @@ module esn_dma_write
     output logic                             write_pending_o,
     output logic                             write_error_o,
     output addr_t                            write_error_addr_o,
+    output logic                             write_binner_done_o,
     // Clients
     input  logic       [NumWriteClients-1:0] client_dma_write_req_valid_i,
     output logic       [NumWriteClients-1:0] dma_client_write_req_ready_o,
@@ -57,6 +58,7 @@ module esn_dma_write
   typedef logic [BufferWidth-1:0] buffer_ptr_t;
 
   typedef struct packed {
+    logic binner_last;
     addr_t addr;
     logic [BeatCountWidth-1:0] last_beat;
   } burst_t;
@@ -125,6 +127,7 @@ module esn_dma_write
   logic w_last_s0;
 
   addr_t b_addr_q[MaxWritesOutstanding];
+  logic [MaxWritesOutstanding-1:0] b_binner_last_q;
   logic [WriteOutWidth-1:0] b_addr_write_q;
   logic [WriteOutWidth-1:0] b_addr_read_q;
   logic b_ready_q;
@@ -260,7 +263,11 @@ module esn_dma_write
   // Bursts whose data is complete in the buffer
   always_ff @(posedge clk_i) begin
     if (burst_done_s0) begin
-      ready_q[ready_write_q] <= '{addr: burst_addr_q, last_beat: burst_beat_q};
+      ready_q[ready_write_q] <= '{
+          binner_last: (client_q == client_t'(WrBinner)) && (beats_left_q == beats_t'(1)),
+          addr: burst_addr_q,
+          last_beat: burst_beat_q
+      };
     end
   end
 
@@ -310,7 +317,8 @@ module esn_dma_write
   always_ff @(posedge clk_i) begin
     if (aw_load_s0) begin
       w_burst_q[w_burst_write_q] <= ready_q[ready_read_q].last_beat;
-      b_addr_q[b_addr_write_q]   <= ready_q[ready_read_q].addr;
+      b_addr_q[b_addr_write_q] <= ready_q[ready_read_q].addr;
+      b_binner_last_q[b_addr_write_q] <= ready_q[ready_read_q].binner_last;
     end
   end
 
@@ -407,6 +415,7 @@ module esn_dma_write
   assign m_axi_bready_o = b_ready_q;
   assign write_error_o = b_beat_s0 && (m_axi_bresp_i == AxiRespSlvErr || m_axi_bresp_i == AxiRespDecErr);
   assign write_error_addr_o = b_addr_q[b_addr_read_q];
+  assign write_binner_done_o = b_beat_s0 && b_binner_last_q[b_addr_read_q];
 
   assign write_idle_o = writes_out_q == '0;
   assign write_pending_o = active_q || buffer_count_q != '0 || writes_out_q != '0;

@@ -57,3 +57,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_core.sv" -match "*sched_all_ctx_valid*"
 lint_off -rule UNUSEDPARAM -file "*/esn_wfetch.sv" -match "*GroupIndex*"
 // The weight fetcher reads only the block geometry and the weight base of the layer
 lint_off -rule UNUSEDSIGNAL -file "*/esn_wfetch.sv" -match "*seq_all_cfg_i*"
+// esn_mem has no binner and leaves the core's binner outputs open
+lint_off -rule PINCONNECTEMPTY -file "*/esn_mem.sv"
+// Reserved bits [62:51] of an address-event word are ignored
+lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_intake.sv" -match "*'s_axis_aer_tdata_i'*"
+// The window compares use only the sign of each 32-bit difference
+lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_intake.sv" -match "*'from_*"
+// Each binner unit reads only the settings it needs
+lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_*.sv" -match "*'regs_all_cfg_i'*"

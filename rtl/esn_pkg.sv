@@ -325,9 +325,34 @@ package esn_pkg;
   } rd_client_e;
   localparam int unsigned NumReadClients = 8;
 
-  // Write clients: per group packets, membranes, counts
+  // Write clients: per group packets, membranes, counts, then the binner's scan
   localparam int unsigned WritesPerGroup = 3;
-  localparam int unsigned NumWriteClients = NumGroups * WritesPerGroup;
+  localparam int unsigned WrBinner = NumGroups * WritesPerGroup;
+  localparam int unsigned NumWriteClients = WrBinner + 1;
+
+  // Event binner
+  localparam int unsigned BinTimestepWidth = 5;
+  localparam int unsigned BinRowBits = 2 * MaxMapSize;
+  localparam int unsigned BinRegWords = 16;
+
+  // Binner settings, written only while the binner is disabled
+  typedef struct packed {
+    logic [31:0] window;
+    logic [31:0] idle;
+    logic [SizeWidth-1:0] width;
+    logic [SizeWidth-1:0] height;
+    logic [BinTimestepWidth-1:0] last_timestep;
+    logic [CodeWidthWidth-1:0] code_width;
+    logic [1:0][AddrWidth-1:0] set_base;
+    addr_t t_stride;
+    logic [1:0][AddrWidth-1:0] chain_base;
+  } bin_cfg_t;
+
+  // Tag of a closed window: where its scan goes
+  typedef struct packed {
+    logic set;
+    logic [BinTimestepWidth-1:0] timestep;
+  } bin_window_t;
 
   // 24-bit saturating add
   function automatic psum_t sat_add24(psum_t a, psum_t b);

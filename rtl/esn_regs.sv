@@ -5,7 +5,9 @@
 // latches the matching HI word.
 module esn_regs
   import esn_pkg::*;
-(
+#(
+    parameter bit HasBinner = 1'b0
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         apb_psel_i,
@@ -32,7 +34,16 @@ module esn_regs
     input  logic      [NumSpus-1:0]      spu_regs_stream_error_i,
     input  logic      [NumSpus-1:0][1:0] spu_regs_events_i,
     input  logic      [NumSpus-1:0][6:0] spu_regs_adds_i,
-    input  logic      [NumSpus-1:0]      spu_regs_busy_i
+    input  logic      [NumSpus-1:0]      spu_regs_busy_i,
+    // Binner register window and chain starts
+    output logic                         regs_bin_write_o,
+    output logic      [        3:0]      regs_bin_index_o,
+    output logic      [       31:0]      regs_bin_wdata_o,
+    input  logic      [       31:0]      bin_regs_rdata_i,
+    input  logic                         bin_regs_class_i,
+    input  logic                         bin_regs_start_valid_i,
+    input  addr_t                        bin_regs_chain_base_i,
+    output logic                         regs_bin_start_ready_o
 );
 
   // Word offsets
@@ -53,12 +64,14 @@ module esn_regs
   localparam logic [9:0] RegAddsLo = 10'h010;
   localparam logic [9:0] RegAddsHi = 10'h011;
   localparam logic [9:0] RegSpuBusyFirst = 10'h018;
+  localparam logic [9:0] RegBinnerFirst = 10'h040;
 
   localparam int unsigned IrqBits = 5;
   localparam int unsigned IrqDone = 0;
   localparam int unsigned IrqError = 1;
   localparam int unsigned IrqAborted = 2;
   localparam int unsigned IrqStream = 3;
+  localparam int unsigned IrqClass = 4;
 
   // Counters that are 64 bits wide: cycles, events, adds
   localparam int unsigned NumWideCounters = 3;
@@ -78,6 +91,9 @@ module esn_regs
   logic write_ctrl;
   logic start_accept;
   logic abort_accept;
+  logic binner_start_accept;
+  logic chain_start;
+  logic binner_word;
 
   logic [IrqBits-1:0] irq_status_q;
   logic [IrqBits-1:0] irq_enable_q;
@@ -123,8 +139,20 @@ module esn_regs
   // START and ABORT
   assign start_accept = write_ctrl && apb_pwdata_i[0] && !seq_regs_busy_i;
   assign abort_accept = write_ctrl && apb_pwdata_i[1] && seq_regs_busy_i;
-  assign regs_seq_start_o = start_accept;
   assign regs_seq_abort_o = abort_accept;
+
+  // A binner start waits when an APB START takes the same cycle
+  assign binner_start_accept = HasBinner && bin_regs_start_valid_i && !seq_regs_busy_i &&
+      !start_accept;
+  assign chain_start = start_accept || binner_start_accept;
+  assign regs_seq_start_o = chain_start;
+  assign regs_bin_start_ready_o = binner_start_accept;
+
+  // Binner window
+  assign binner_word = HasBinner && (word[9:4] == RegBinnerFirst[9:4]);
+  assign regs_bin_write_o = write_fire && binner_word;
+  assign regs_bin_index_o = word[3:0];
+  assign regs_bin_wdata_o = apb_pwdata_i;
 
   // Writable registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -141,7 +169,7 @@ module esn_regs
     end
   end
 
-  assign regs_seq_chain_base_o = chain_base_q;
+  assign regs_seq_chain_base_o = binner_start_accept ? bin_regs_chain_base_i : chain_base_q;
 
   // Interrupt status, a hardware set wins over a W1C of the same bit
   assign stream_event = sbuf_regs_malformed_row_i || (spu_regs_stream_error_i != '0);
@@ -152,6 +180,7 @@ module esn_regs
     irq_set[IrqError] = seq_regs_error_i && (seq_regs_error_code_i != ErrAborted);
     irq_set[IrqAborted] = seq_regs_error_i && (seq_regs_error_code_i == ErrAborted);
     irq_set[IrqStream] = stream_event;
+    irq_set[IrqClass] = HasBinner && bin_regs_class_i;
     irq_clear = '0;
     if (write_fire && (word == RegIrqStatus)) begin
       irq_clear = apb_pwdata_i[IrqBits-1:0];
@@ -176,7 +205,7 @@ module esn_regs
       err_addr_q <= '0;
       malformed_rows_q <= '0;
       layers_done_q <= '0;
-    end else if (start_accept) begin
+    end else if (chain_start) begin
       stream_err_q <= 1'b0;
       err_code_q <= ErrNone;
       err_addr_q <= '0;
@@ -212,7 +241,7 @@ module esn_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wide_step_s1_q <= '0;
-    end else if (start_accept || !seq_regs_busy_i) begin
+    end else if (chain_start || !seq_regs_busy_i) begin
       wide_step_s1_q <= '0;
     end else begin
       wide_step_s1_q[CounterCycles] <= AddSumWidth'(1);
@@ -232,7 +261,7 @@ module esn_regs
         wide_lo_q[c] <= '0;
         wide_hi_q[c] <= '0;
         wide_carry_q[c] <= 1'b0;
-      end else if (start_accept) begin
+      end else if (chain_start) begin
         wide_lo_q[c] <= '0;
         wide_hi_q[c] <= '0;
         wide_carry_q[c] <= 1'b0;
@@ -261,7 +290,7 @@ module esn_regs
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         spu_busy_q[spu] <= '0;
-      end else if (start_accept) begin
+      end else if (chain_start) begin
         spu_busy_q[spu] <= '0;
       end else if (seq_regs_busy_i && spu_regs_busy_i[spu]) begin
         spu_busy_q[spu] <= spu_busy_q[spu] + 1'b1;
@@ -293,6 +322,8 @@ module esn_regs
       default: begin
         if (word[9:3] == RegSpuBusyFirst[9:3]) begin
           read_data = spu_busy_q[word[2:0]];
+        end else if (binner_word) begin
+          read_data = bin_regs_rdata_i;
         end else begin
           word_mapped = 1'b0;
         end

@@ -5,7 +5,9 @@
 // are reported.
 module esn_seq
   import esn_pkg::*;
-(
+#(
+    parameter bit ClassStream = 1'b0
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     // Registers
@@ -19,6 +21,12 @@ module esn_seq
     output err_code_e                      seq_regs_error_code_o,
     output addr_t                          seq_regs_error_addr_o,
     output logic                           seq_regs_layer_done_o,
+    // Binner: set release and the class-count frame that ends a chain
+    output logic                           seq_bin_first_layer_done_o,
+    output logic                           seq_bin_class_start_o,
+    output addr_t                          seq_bin_class_base_o,
+    output logic        [ChannelWidth-1:0] seq_bin_class_channels_o,
+    input  logic                           bin_seq_class_done_i,
     // Flush and clear
     output logic                           seq_dma_flush_o,
     input  logic                           dma_seq_idle_i,
@@ -81,7 +89,8 @@ module esn_seq
     SeqFlush,
     SeqClear,
     SeqSettle,
-    SeqReport
+    SeqReport,
+    SeqClass
   } seq_state_e;
 
   seq_state_e state_q, state_d;
@@ -99,6 +108,10 @@ module esn_seq
   err_code_e err_code_q;
   addr_t err_addr_q;
   logic quiet_q;
+  logic first_layer_q;
+  logic class_seen_q;
+  addr_t class_base_q;
+  logic [ChannelWidth-1:0] class_channels_q;
 
   logic desc_req_fire;
   logic desc_beat_fire;
@@ -110,6 +123,9 @@ module esn_seq
   err_code_e desc_code;
   logic quiet_now;
   logic layer_end;
+  logic chain_end;
+  logic class_start;
+  logic class_end;
 
   logic seq_tiler_start;
   logic tiler_seq_issued;
@@ -238,6 +254,38 @@ module esn_seq
     end
   end
 
+  // Chain end, held for the class-count frame in esn_sensor
+  assign class_start = ClassStream && layer_end && cfg_q.last && (class_seen_q || cfg_q.classifier);
+  assign class_end = (state_q == SeqClass) && bin_seq_class_done_i && !flush_start;
+  assign chain_end = (layer_end && cfg_q.last && !class_start) || class_end;
+
+  // The class frame reports the last classifier layer of the chain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_layer_q <= 1'b0;
+      class_seen_q <= 1'b0;
+      class_base_q <= '0;
+      class_channels_q <= '0;
+    end else if ((state_q == SeqIdle) && regs_seq_start_i) begin
+      first_layer_q <= 1'b1;
+      class_seen_q  <= 1'b0;
+    end else begin
+      if (layer_end) begin
+        first_layer_q <= 1'b0;
+      end
+      if (layer_end && cfg_q.classifier) begin
+        class_seen_q <= 1'b1;
+        class_base_q <= cfg_q.count_base;
+        class_channels_q <= cfg_q.out_channels;
+      end
+    end
+  end
+
+  assign seq_bin_first_layer_done_o = layer_end && first_layer_q;
+  assign seq_bin_class_start_o = class_start;
+  assign seq_bin_class_base_o = cfg_q.classifier ? cfg_q.count_base : class_base_q;
+  assign seq_bin_class_channels_o = cfg_q.classifier ? cfg_q.out_channels : class_channels_q;
+
   // Descriptor read
   assign desc_req_fire = seq_dma_read_req_valid_o[DescClient] && dma_seq_read_req_ready_i[DescClient];
   assign desc_beat_fire = (state_q == SeqDescData) && dma_seq_read_valid_i[DescClient];
@@ -289,8 +337,15 @@ module esn_seq
       SeqCheckShape: state_d = SeqCheckDone;
       SeqCheckDone: state_d = desc_fail ? SeqReport : SeqRun;
       SeqRun: begin
-        if (layer_end) begin
+        if (class_start) begin
+          state_d = SeqClass;
+        end else if (layer_end) begin
           state_d = cfg_q.last ? SeqIdle : SeqDescReq;
+        end
+      end
+      SeqClass: begin
+        if (bin_seq_class_done_i) begin
+          state_d = SeqIdle;
         end
       end
       SeqFlush: begin
@@ -341,7 +396,7 @@ module esn_seq
         err_addr_q <= flush_addr;
       end
 
-      if ((layer_end && cfg_q.last) || (state_q == SeqReport)) begin
+      if (chain_end || (state_q == SeqReport)) begin
         busy_q <= 1'b0;
         flushing_q <= 1'b0;
         desc_addr_q <= '0;
@@ -428,7 +483,7 @@ module esn_seq
   assign seq_regs_busy_o = busy_q;
   assign seq_regs_flushing_o = flushing_q;
   assign seq_regs_layer_done_o = layer_end;
-  assign seq_regs_done_o = layer_end && cfg_q.last;
+  assign seq_regs_done_o = chain_end;
   assign seq_regs_error_o = (state_q == SeqReport);
   assign seq_regs_error_code_o = err_code_q;
   assign seq_regs_error_addr_o = err_addr_q;

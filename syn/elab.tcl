@@ -1,7 +1,7 @@
 # Elaboration check: the whole shipped design must read, and have no latch, logic loop or bad driver
 yosys -import
 
-foreach top {esn_mem} {
+foreach top {esn_mem esn_sensor} {
   design -reset
   read_slang -f rtl/$top.f --top $top
   hierarchy -check -top $top

@@ -38,41 +38,46 @@ module esn_bind;
   );
 
   bind esn_accum esn_accum_chk u_accum_chk (
-      .clk_i                      (clk_i),
-      .rst_ni                     (rst_ni),
-      .core_all_clear_i           (core_all_clear_i),
-      .mbuf_accum_entry_valid_i   (mbuf_accum_entry_valid_i),
-      .entry_tile_slot            (mbuf_accum_entry_i.tile_slot),
-      .entry_ordinal              (mbuf_accum_entry_i.ordinal),
-      .entry_lanes                (mbuf_accum_entry_i.lanes),
-      .filter_accum_valid_i       (filter_accum_valid_i),
-      .accum_filter_ready_o       (accum_filter_ready_o),
-      .filter_accum_event_valid_i (filter_accum_event_valid_i),
-      .filter_accum_event_i       (filter_accum_event_i),
-      .filter_accum_pair_end_i    (filter_accum_pair_end_i),
-      .filter_accum_tag_i         (filter_accum_tag_i),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .core_all_clear_i(core_all_clear_i),
+      .mbuf_accum_entry_valid_i(mbuf_accum_entry_valid_i),
+      .entry_tile_slot(mbuf_accum_entry_i.tile_slot),
+      .entry_ordinal(mbuf_accum_entry_i.ordinal),
+      .entry_lanes(mbuf_accum_entry_i.lanes),
+      .filter_accum_valid_i(filter_accum_valid_i),
+      .accum_filter_ready_o(accum_filter_ready_o),
+      .filter_accum_event_valid_i(filter_accum_event_valid_i),
+      .filter_accum_event_i(filter_accum_event_i),
+      .filter_accum_pair_end_i(filter_accum_pair_end_i),
+      .filter_accum_tag_i(filter_accum_tag_i),
       .fetch_accum_weights_valid_i(fetch_accum_weights_valid_i),
       .accum_fetch_weights_ready_o(accum_fetch_weights_ready_o),
-      .fetch_accum_weights_i      (fetch_accum_weights_i),
-      .group_accum_commit_valid_i (group_accum_commit_valid_i),
-      .commit_ctx_slot            (group_accum_commit_i.ctx_slot),
-      .sweep_busy                 (sweep_busy),
-      .issue                      (issue),
-      .queue_count_q              (queue_count_q),
-      .push_count                 (push_count),
-      .s1_tile_slot               (s1_bundle_q.tile_slot),
-      .s1_way_valid               (s1_way_valid_q),
-      .s1_way_row                 (s1_way_row_q),
-      .psum_read_enable           (psum_read_enable),
-      .s4_tile_slot               (s4_bundle_q.tile_slot),
-      .s4_way_valid               (s4_way_valid_q),
-      .s4_way_row                 (s4_way_row_q),
-      .psum_write_enable          (psum_write_enable),
-      .stage_valid                ({s4_bundle_q.valid, s3_bundle_q.valid, s2_bundle_q.valid,
-                                    s1_bundle_q.valid, issue}),
-      .stage_ctx_slot             ({s4_bundle_q.ctx_slot, s3_bundle_q.ctx_slot,
-                                    s2_bundle_q.ctx_slot, s1_bundle_q.ctx_slot,
-                                    queue_q[0].tag.ctx_slot})
+      .fetch_accum_weights_i(fetch_accum_weights_i),
+      .group_accum_commit_valid_i(group_accum_commit_valid_i),
+      .commit_ctx_slot(group_accum_commit_i.ctx_slot),
+      .sweep_busy(sweep_busy),
+      .issue(issue),
+      .queue_count_q(queue_count_q),
+      .push_count(push_count),
+      .s1_tile_slot(s1_bundle_q.tile_slot),
+      .s1_way_valid(s1_way_valid_q),
+      .s1_way_row(s1_way_row_q),
+      .psum_read_enable(psum_read_enable),
+      .s4_tile_slot(s4_bundle_q.tile_slot),
+      .s4_way_valid(s4_way_valid_q),
+      .s4_way_row(s4_way_row_q),
+      .psum_write_enable(psum_write_enable),
+      .stage_valid({
+        s4_bundle_q.valid, s3_bundle_q.valid, s2_bundle_q.valid, s1_bundle_q.valid, issue
+      }),
+      .stage_ctx_slot({
+        s4_bundle_q.ctx_slot,
+        s3_bundle_q.ctx_slot,
+        s2_bundle_q.ctx_slot,
+        s1_bundle_q.ctx_slot,
+        queue_q[0].tag.ctx_slot
+      })
   );
 
   bind esn_sched esn_sched_chk u_sched_chk (
@@ -145,31 +150,31 @@ module esn_bind;
   );
 
   bind esn_neuron esn_neuron_chk u_neuron_chk (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .core_all_clear_i      (core_all_clear_i),
-      .update_valid_i        (accept && commit_neuron_row_valid_i),
-      .read_valid_i          (accept && read_membrane),
-      .update_ordinal_i      (commit_neuron_row_i.ordinal),
-      .write_valid_i         (fire_valid && fire_tag.row_valid),
-      .write_ordinal_i       (fire_tag.row.ordinal),
-      .write_timestep_i      (fire_tag.timestep),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .core_all_clear_i(core_all_clear_i),
+      .update_valid_i(accept && commit_neuron_row_valid_i),
+      .read_valid_i(accept && read_membrane),
+      .update_ordinal_i(commit_neuron_row_i.ordinal),
+      .write_valid_i(fire_valid && fire_tag.row_valid),
+      .write_ordinal_i(fire_tag.row.ordinal),
+      .write_timestep_i(fire_tag.timestep),
       .write_first_timestep_i(fire_tag.first_timestep),
-      .encoder_valid_i       (neuron_encoder_valid_o),
-      .encoder_ready_i       (encoder_neuron_ready_i),
-      .encoder_payload_i     ({
+      .encoder_valid_i(neuron_encoder_valid_o),
+      .encoder_ready_i(encoder_neuron_ready_i),
+      .encoder_payload_i({
         1'b0,
         neuron_encoder_row_valid_o,
         neuron_encoder_ctx_first_o,
         neuron_encoder_ctx_last_o,
         neuron_encoder_spike_o
       }),
-      .req_valid_i           ({neuron_dma_count_req_valid_o, neuron_dma_membrane_req_valid_o}),
-      .req_ready_i           ({dma_neuron_count_req_ready_i, dma_neuron_membrane_req_ready_i}),
-      .req_i                 ({neuron_dma_count_req_o, neuron_dma_membrane_req_o}),
-      .data_valid_i          ({neuron_dma_count_data_valid_o, neuron_dma_membrane_data_valid_o}),
-      .data_ready_i          ({dma_neuron_count_data_ready_i, dma_neuron_membrane_data_ready_i}),
-      .data_i                ({neuron_dma_count_data_o, neuron_dma_membrane_data_o})
+      .req_valid_i({neuron_dma_count_req_valid_o, neuron_dma_membrane_req_valid_o}),
+      .req_ready_i({dma_neuron_count_req_ready_i, dma_neuron_membrane_req_ready_i}),
+      .req_i({neuron_dma_count_req_o, neuron_dma_membrane_req_o}),
+      .data_valid_i({neuron_dma_count_data_valid_o, neuron_dma_membrane_data_valid_o}),
+      .data_ready_i({dma_neuron_count_data_ready_i, dma_neuron_membrane_data_ready_i}),
+      .data_i({neuron_dma_count_data_o, neuron_dma_membrane_data_o})
   );
 
   bind esn_gap_encoder esn_gap_encoder_chk u_gap_encoder_chk (
@@ -344,6 +349,32 @@ module esn_bind;
       .free_beats_i             (items_q[item_tail_q[3:0]].beats),
       .queue_count_i            (u_ring.queue_count_q),
       .bank_write_i             (u_ring.bank_write)
+  );
+
+  bind esn_sensor esn_binner_chk u_binner_chk (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .s_axis_aer_tdata_i (s_axis_aer_tdata_i),
+      .s_axis_aer_tvalid_i(s_axis_aer_tvalid_i),
+      .s_axis_aer_tready_o(s_axis_aer_tready_o),
+      .m_axis_cls_tdata_o (m_axis_cls_tdata_o),
+      .m_axis_cls_tlast_o (m_axis_cls_tlast_o),
+      .m_axis_cls_tvalid_o(m_axis_cls_tvalid_o),
+      .m_axis_cls_tready_i(m_axis_cls_tready_i),
+      .sweeping_i         (u_binner.u_scan.scan_intake_sweeping_o),
+      .sweep_active_i     (u_binner.u_scan.sweep_q),
+      .scan_reading_i     (u_binner.u_scan.read_issue),
+      .scan_clear_i       (u_binner.u_scan.read_s1_q),
+      .scan_bitmap_i      (u_binner.u_scan.bitmap_q),
+      .event_write_i      (u_binner.intake_scan_write_valid),
+      .event_bitmap_i     (u_binner.intake_scan_write_bitmap),
+      .bitmap_busy_i      (u_binner.scan_intake_bitmap_busy),
+      .set_full_i         (u_binner.sets_scan_full),
+      .set_pending_i      (u_binner.u_sets.pending_q),
+      .start_valid_i      (bin_regs_start_valid),
+      .start_ready_i      (regs_bin_start_ready),
+      .class_read_valid_i (bin_dma_read_req_valid),
+      .seq_read_valid_i   (u_core.seq_dma_read_req_valid[0])
   );
 
 endmodule
