@@ -503,9 +503,13 @@ accepted word, in order:
    event sets bit ``(polarity, y, x)`` of the open window's bitmap and
    ``BIN_EVENTS`` counts it. A marker changes no bitmap.
 
-The idle timeout closes the open window when ``BIN_IDLE`` cycles (nonzero)
-pass in a row in which the window is open with its bitmap free, no word
-waits and none is accepted. The next word then opens a
+The idle timeout closes the open window in the ``BIN_IDLE``-th cycle
+(nonzero) in a row in which the window is open with its bitmap free, no word
+waits and none is accepted. Any other cycle, a hold included, restarts the
+count, and every accepted word restarts it, whatever its kind. With the last
+word accepted in cycle ``c`` and binned in cycle ``c + 1``, the window closes
+in cycle ``c + 1 + BIN_IDLE``, and a word accepted in that cycle is still
+binned in it. The next word then opens a
 new window at its own timestamp, as in step 1. For example, with ``L = 100``
 and a window opened at ``s = 4,294,967,250``, a word stamped 30 has
 ``d = 76`` and is binned, a word stamped 60 has ``d = 106`` and closes the
@@ -637,6 +641,11 @@ Offset  Name                  Type  Reset  Meaning
 Addresses and strides must be multiples of 16 (bits [3:0] read as zero).
 ``BIN_WINDOW`` and ``BIN_IDLE`` read back as written, and the unused bits of
 ``BIN_SHAPE`` read as zero. ``BIN_STATUS.t`` and the set bit show the window
-that is open or, with none open, the one the next word will open.
+that is open or, with none open, the one the next word will open. While
+``ENABLE`` is clear they read as zero, the counters hold, and a full set
+stays full until its chain releases it or the binner is enabled.
+``BIN_STATUS.SWEEPING`` is also set during the sweep after a flush.
+``BIN_BACKWARD`` counts markers as well as events, and ``BIN_EVENTS`` counts
+an event whose bit is already set.
 Settings outside their ranges give undefined results. ``BIN_STATUS`` bit 0
 is also set during the sweep after reset, although ``ENABLE`` is clear then.
