@@ -31,6 +31,11 @@ Hierarchy
          esn_neuron                LIF update, membranes, spike counts
          esn_gap_encoder           output packets and directory
      esn_binner                    (esn_sensor only)
+       esn_binner_regs             settings, counters, status, enable edges
+       esn_binner_intake           word queue, windows, bit writes
+       esn_binner_scan             bitmaps, sweep, scan, row encoder and writer
+       esn_binner_sets             full flags, chain start requests
+       esn_binner_class            class-count read-back and stream
 
 Every RAM sits behind ``esn_ram_1p`` (one port) or ``esn_ram_1r1w`` (one read
 and one write port with per-slice enables). Both give read data one cycle
@@ -263,3 +268,91 @@ Counters
 Each SPU reports per cycle the events its launch emitted (0 to 3), the
 synaptic adds its accumulator performed (0 to 64), whether it holds an
 unfinished pair, and stream errors. ``esn_regs`` sums them.
+
+Event binner
+------------
+
+The binner sits beside the core in ``esn_sensor``. It sees the core through
+the register window, a chain start request, a few chain events, one DMA write
+client (``WrBinner``, the last write client) and the descriptor read client,
+which it borrows for the class counts. In ``esn_mem`` all of these are tied
+off and ``esn_seq`` runs with ``ClassStream = 0``.
+
+==============================  ===  ================================================
+Signal (``esn_core``)           Dir  Meaning
+==============================  ===  ================================================
+``regs_bin_write_o``            out  APB write to 0x100..0x13F, with index and data
+``bin_regs_rdata_i``            in   read data of the indexed word
+``bin_regs_start_valid_i``      in   start request, with ``bin_regs_chain_base_i``
+``regs_bin_start_ready_o``      out  request taken (idle, no APB ``START`` that cycle)
+``seq_bin_first_layer_done_o``  out  first layer of the running chain completed
+``seq_bin_stop_o``              out  chain stopped with an error or abort
+``seq_bin_flushing_o``          out  ``STATUS.FLUSHING``
+``core_bin_clear_o``            out  ``core_all_clear``, the end of a flush
+``seq_bin_class_start_o``       out  chain done, class frame wanted (base, ``C_out``)
+``bin_seq_class_done_i``        in   last class word taken, sets ``DONE`` and ``CLASS``
+``dma_bin_write_done_o``        out  response to the last burst of a binner request
+==============================  ===  ================================================
+
+Intake and windows
+~~~~~~~~~~~~~~~~~~
+
+Words go into a two-entry queue, so ``tready`` comes straight from flops. The
+head word is judged in one cycle against the window start ``s`` and the
+window end ``e = s + L``: ``ts - s`` negative (bit 31 set) is backwards, and
+``ts - e`` non-negative is past the end. Both are single 32-bit subtracts and
+need no compare against ``L``, because ``L`` is below 2^31. A close moves
+``s`` to ``e`` and ``e`` to ``e + L``, which is kept one cycle behind in its
+own register. The cycle after an open or a close is therefore a settle cycle
+in which no word is judged, so a far jump closes one window every two cycles.
+
+A binned event leaves as a registered bit write (bitmap, row, polarity,
+column) and reaches the RAM one cycle after it was judged. The idle counter
+compares against ``BIN_IDLE - 1``, which is registered.
+
+Bitmaps and scan
+~~~~~~~~~~~~~~~~
+
+Each bitmap is an ``esn_ram_1r1w`` of 128 rows by 256 one-bit slices,
+polarity 0 in bits [127:0] and polarity 1 above. An event writes its one bit
+with no read. Three writers share the write port of a bitmap, and they never
+meet: the sweep (both bitmaps, every slice, one row per cycle), the scan's
+clear and the event writes. Events only go to the bitmap of the open window,
+which the scan never owns, and the sweep waits for a scan's reads to end.
+
+A scan starts on the oldest closed bitmap when its set is not full. The
+region address takes two cycles (``t * BIN_T_STRIDE``, then the set base).
+Rows are read one ahead into a two-row buffer and each row is cleared in the
+cycle after its read, so a row is never read and written in one cycle. The
+bitmap is released as soon as its last row is cleared.
+
+Rows go to the group's ``esn_gap_row_encoder`` at stride 128 (channel ``c``
+at bit ``128 * c``), with the 64-bit chunk flags computed when the row enters
+the buffer. ``esn_gap_writer`` writes packets and directory as for an output
+region, with the rows handed over in contexts of 32, because its directory
+store holds one context. The ``T``-th scan of a set waits until the binner's
+own writes have all been answered. The binner counts its requests and the
+DMA reports the response to the last burst of each of them, so the wait does
+not depend on the core's traffic.
+
+Sets and chain starts
+~~~~~~~~~~~~~~~~~~~~~
+
+Each set has a full flag and a pending request. Requests are served from a
+pointer that flips on every start. Sets fill in turn, so this is fill order.
+The started set is remembered and released on the first layer's end or on a
+stop. A start is offered to ``esn_regs``, which takes it like a ``START``
+(same clears) when the core is idle and no APB ``START`` is accepted in the
+same cycle.
+
+Class frame
+~~~~~~~~~~~
+
+With ``ClassStream`` set, the sequencer keeps the latest classifier layer's
+``count_base`` and ``C_out``. When the last layer ends (all writes answered)
+it pulses ``seq_bin_class_start`` and waits in ``SeqClass`` with ``BUSY``
+high. The class unit reads the counts in requests of up to four beats into
+an eight-beat queue, reserving room for every beat it asks for, and loads one
+word per cycle into the output register. When the word with ``tlast`` is
+taken, ``bin_seq_class_done`` ends the chain. A flush stops the requests and
+the queue, but not a word already on the port.

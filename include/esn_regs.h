@@ -137,4 +137,54 @@
 /* Weight block */
 #define ESN_WEIGHT_BLOCK_BYTES 144u
 
+/* Binner registers (esn_sensor) */
+#define ESN_REG_BIN_CTRL      0x100u
+#define ESN_REG_BIN_STATUS    0x104u
+#define ESN_REG_BIN_WINDOW    0x108u
+#define ESN_REG_BIN_IDLE      0x10Cu
+#define ESN_REG_BIN_SHAPE     0x110u
+#define ESN_REG_BIN_SET0_BASE 0x114u
+#define ESN_REG_BIN_SET1_BASE 0x118u
+#define ESN_REG_BIN_T_STRIDE  0x11Cu
+#define ESN_REG_BIN_CHAIN0    0x120u
+#define ESN_REG_BIN_CHAIN1    0x124u
+#define ESN_REG_BIN_EVENTS    0x128u
+#define ESN_REG_BIN_BACKWARD  0x12Cu
+#define ESN_REG_BIN_RANGE     0x130u
+#define ESN_REG_BIN_WINDOWS   0x134u
+#define ESN_REG_BIN_STARTS    0x138u
+
+#define ESN_BIN_CTRL_ENABLE (1u << 0)
+
+#define ESN_BIN_STATUS_SWEEPING  (1u << 0)
+#define ESN_BIN_STATUS_SET0_FULL (1u << 1)
+#define ESN_BIN_STATUS_SET1_FULL (1u << 2)
+#define ESN_BIN_STATUS_HELD      (1u << 3)
+#define ESN_BIN_STATUS_T_SHIFT   8u
+#define ESN_BIN_STATUS_T_MASK    0x1Fu
+#define ESN_BIN_STATUS_SET       (1u << 16)
+
+#define ESN_BIN_SHAPE_WIDTH_SHIFT      0u
+#define ESN_BIN_SHAPE_WIDTH_MASK       0xFFu
+#define ESN_BIN_SHAPE_HEIGHT_SHIFT     8u
+#define ESN_BIN_SHAPE_HEIGHT_MASK      0xFFu
+#define ESN_BIN_SHAPE_TIMESTEPS_SHIFT  16u
+#define ESN_BIN_SHAPE_TIMESTEPS_MASK   0x1Fu
+#define ESN_BIN_SHAPE_CODE_WIDTH_SHIFT 24u
+#define ESN_BIN_SHAPE_CODE_WIDTH_MASK  0xFu
+
+#define ESN_BIN_SHAPE_PACK(width, height, timesteps, code_width)               \
+  ((((unsigned)(width) & 0xFFu) << 0) | (((unsigned)(height) & 0xFFu) << 8) | \
+   ((((unsigned)(timesteps) - 1u) & 0x1Fu) << 16) |                          \
+   (((unsigned)(code_width) & 0xFu) << 24))
+
+#define ESN_BIN_WINDOW_MAX 0x7FFFFFFFu
+
+/* Address-event word */
+#define ESN_AER_X_SHIFT        32u
+#define ESN_AER_Y_SHIFT        41u
+#define ESN_AER_COORD_MASK     0x1FFull
+#define ESN_AER_POLARITY_SHIFT 50u
+#define ESN_AER_MARKER_SHIFT   63u
+
 #endif

@@ -296,6 +296,7 @@ module esn_bind;
       .filter_accum_pair_end (filter_accum_pair_end)
   );
 
+  // A chain held for its class frame ends in the frame's last cycle, after its last layer end
   bind esn_seq esn_seq_chk u_seq_chk (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
@@ -305,7 +306,7 @@ module esn_bind;
       .seq_regs_done_o         (seq_regs_done_o),
       .seq_regs_error_o        (seq_regs_error_o),
       .seq_regs_error_code_o   (seq_regs_error_code_o),
-      .seq_regs_layer_done_o   (seq_regs_layer_done_o),
+      .seq_regs_layer_done_o   (seq_regs_layer_done_o || class_end),
       .seq_dma_flush_o         (seq_dma_flush_o),
       .dma_seq_idle_i          (dma_seq_idle_i),
       .seq_all_clear_o         (seq_all_clear_o),
