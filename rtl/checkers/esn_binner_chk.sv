@@ -27,13 +27,20 @@ module esn_binner_chk
     input logic        seq_read_valid_i
 );
 
+  // Simulation starts from random flop contents, which the first clock edge clears
+  bit first_edge_seen;
+
+  initial first_edge_seen = 1'b0;
+
+  always @(posedge clk_i) first_edge_seen <= 1'b1;
+
   // Reset level of the stream handshakes
   aer_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !s_axis_aer_tready_o)
+  assert property (@(posedge clk_i) first_edge_seen && !rst_ni |-> !s_axis_aer_tready_o)
   else $error("tready high in reset");
 
   cls_valid_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !m_axis_cls_tvalid_o)
+  assert property (@(posedge clk_i) first_edge_seen && !rst_ni |-> !m_axis_cls_tvalid_o)
   else $error("class tvalid high in reset");
 
   // The event source keeps a presented word until it is taken
