@@ -509,8 +509,10 @@ waits and none is accepted. Any other cycle, a hold included, restarts the
 count, and every accepted word restarts it, whatever its kind. With the last
 word accepted in cycle ``c`` and binned in cycle ``c + 1``, the window closes
 in cycle ``c + 1 + BIN_IDLE``, and a word accepted in that cycle is still
-binned in it. The next word then opens a
-new window at its own timestamp, as in step 1. For example, with ``L = 100``
+binned in it. The next word then opens a new window at its own timestamp, as
+in step 1.
+
+For example, with ``L = 100``
 and a window opened at ``s = 4,294,967,250``, a word stamped 30 has
 ``d = 76`` and is binned, a word stamped 60 has ``d = 106`` and closes the
 window (``s`` becomes 54), and a word stamped 4,294,967,200 is then
