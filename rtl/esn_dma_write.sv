@@ -14,6 +14,7 @@ module esn_dma_write
     output logic                             write_pending_o,
     output logic                             write_error_o,
     output addr_t                            write_error_addr_o,
+    output logic                             write_binner_done_o,
     // Clients
     input  logic       [NumWriteClients-1:0] client_dma_write_req_valid_i,
     output logic       [NumWriteClients-1:0] dma_client_write_req_ready_o,
@@ -57,9 +58,15 @@ module esn_dma_write
   typedef logic [BufferWidth-1:0] buffer_ptr_t;
 
   typedef struct packed {
+    logic binner_last;
     addr_t addr;
     logic [BeatCountWidth-1:0] last_beat;
   } burst_t;
+
+  typedef struct packed {
+    addr_t addr;
+    logic binner_last;
+  } b_entry_t;
 
   typedef struct packed {
     strb_t strb;
@@ -118,7 +125,7 @@ module esn_dma_write
   logic w_beat_s0;
   logic w_last_s0;
 
-  addr_t b_addr_head;
+  b_entry_t b_head;
   logic b_ready_q;
   logic b_beat_s0;
 
@@ -258,7 +265,11 @@ module esn_dma_write
       .rst_ni     (rst_ni),
       .clear_i    (core_all_clear_i),
       .push_i     (burst_done_s0),
-      .push_data_i('{addr: burst_addr_q, last_beat: burst_beat_q}),
+      .push_data_i('{
+          binner_last: (client_q == client_t'(WrBinner)) && (beats_left_q == beats_t'(1)),
+          addr: burst_addr_q,
+          last_beat: burst_beat_q
+      }),
       .pop_i      (aw_load_s0),
       .valid_o    (),
       .head_o     (ready_head),
@@ -312,17 +323,17 @@ module esn_dma_write
   );
 
   esn_fifo #(
-      .entry_t(addr_t),
+      .entry_t(b_entry_t),
       .Depth  (MaxWritesOutstanding)
   ) u_b_addrs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (core_all_clear_i),
       .push_i     (aw_load_s0),
-      .push_data_i(ready_head.addr),
+      .push_data_i('{addr: ready_head.addr, binner_last: ready_head.binner_last}),
       .pop_i      (b_beat_s0),
       .valid_o    (),
-      .head_o     (b_addr_head),
+      .head_o     (b_head),
       .full_o     (),
       .count_o    (writes_out)
   );
@@ -386,7 +397,8 @@ module esn_dma_write
 
   assign m_axi_bready_o = b_ready_q;
   assign write_error_o = b_beat_s0 && (m_axi_bresp_i == AxiRespSlvErr || m_axi_bresp_i == AxiRespDecErr);
-  assign write_error_addr_o = b_addr_head;
+  assign write_error_addr_o = b_head.addr;
+  assign write_binner_done_o = b_beat_s0 && b_head.binner_last;
 
   assign write_idle_o = writes_out == '0;
   assign write_pending_o = active_q || buffer_count_q != '0 || writes_out != '0;

@@ -67,3 +67,9 @@ lint_off -rule PINCONNECTEMPTY -file "*/esn_mem.sv"
 lint_off -rule PINCONNECTEMPTY -file "*/esn_*.sv" -match "*'valid_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*/esn_*.sv" -match "*'full_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*/esn_*.sv" -match "*'count_o'*"
+// Reserved bits [62:51] of an address-event word are ignored
+lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_intake.sv" -match "*'s_axis_aer_tdata_i'*"
+// The window compares use only the sign of each 32-bit difference
+lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_intake.sv" -match "*'from_*"
+// Each binner unit reads only the settings it needs
+lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_*.sv" -match "*'regs_all_cfg_i'*"
