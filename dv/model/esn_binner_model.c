@@ -84,9 +84,8 @@ static void close_window(esn_binner *binner) {
   binner->t = 0;
 }
 
-/* Opens a window or closes those the word lies past, returns 1 for a backwards word. The
-   call may repeat for a word held at the port, because it leaves the word inside the window. */
-int esn_binner_advance(esn_binner *binner, uint64_t word) {
+/* Opens a window or closes those the word lies past, returns 1 for a backwards word */
+static int advance(esn_binner *binner, uint64_t word) {
   uint32_t timestamp = (uint32_t)word;
   if (!binner->open) {
     binner->open = 1;
@@ -108,7 +107,7 @@ void esn_binner_word(esn_binner *binner, uint64_t word) {
   uint32_t y = (uint32_t)(word >> 41) & 0x1FFu;
   uint32_t polarity = (uint32_t)(word >> 50) & 1u;
 
-  if (esn_binner_advance(binner, word)) {
+  if (advance(binner, word)) {
     binner->counters.backward++;
     return;
   }

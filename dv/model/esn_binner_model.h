@@ -91,7 +91,6 @@ uint32_t esn_binner_region_bytes(const esn_binner_settings *settings);
 void esn_binner_enable(esn_binner *binner, const esn_binner_settings *settings);
 void esn_binner_free(esn_binner *binner);
 void esn_binner_discard(esn_binner *binner);
-int esn_binner_advance(esn_binner *binner, uint64_t word);
 void esn_binner_word(esn_binner *binner, uint64_t word);
 void esn_binner_idle(esn_binner *binner);
 

@@ -15,10 +15,9 @@ unsigned int esn_sensor_setting(unsigned int offset);
 void esn_sensor_enable(unsigned int window);
 void esn_sensor_discard(void);
 void esn_sensor_word(uint64_t word);
-void esn_sensor_advance(uint64_t word);
 void esn_sensor_idle(void);
 int esn_sensor_window_open(void);
-unsigned int esn_sensor_timestep(void);
+unsigned int esn_sensor_window_status(void);
 unsigned int esn_sensor_pending(void);
 int esn_sensor_closing_marker(uint64_t *word);
 int esn_sensor_chain_start(unsigned int chain);
@@ -187,13 +186,12 @@ void esn_sensor_discard(void) { esn_binner_discard(&sensor.binner); }
 
 void esn_sensor_word(uint64_t word) { esn_binner_word(&sensor.binner, word); }
 
-void esn_sensor_advance(uint64_t word) { esn_binner_advance(&sensor.binner, word); }
-
 void esn_sensor_idle(void) { esn_binner_idle(&sensor.binner); }
 
 int esn_sensor_window_open(void) { return sensor.binner.open; }
 
-unsigned int esn_sensor_timestep(void) { return sensor.binner.t; }
+/* BIN_STATUS fields of the open window, or of the one the next word opens */
+unsigned int esn_sensor_window_status(void) { return sensor.binner.t << 8 | sensor.binner.filling_set << 16; }
 
 unsigned int esn_sensor_pending(void) { return sensor.binner.pending_count; }
 

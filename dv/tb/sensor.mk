@@ -58,7 +58,8 @@ TB_ARGS_sensor_range := +verilator+seed+106 +test=stream +seed=106 +window=150 \
 TB_ARGS_sensor_still_markers := +verilator+seed+107 +test=stream +seed=107 +window=200 \
   +spec="$(SENSOR_CHAIN)" +stream="words=40 step=60 gap=40 events=0"
 TB_ARGS_sensor_still_idle := +verilator+seed+108 +test=stream +seed=108 +window=1000000 \
-  +idle=3000 +spec="$(SENSOR_CHAIN)" +stream="words=120 step=3 gap=10 pause=0.1:9000"
+  +idle=3000 +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" \
+  +stream="words=120 step=3 gap=10 pause=0.1:9000"
 TB_ARGS_sensor_backpressure := +verilator+seed+109 +test=stream +seed=109 +window=20 +held=1 \
   +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=0 jump=0.02"
 TB_ARGS_sensor_enable := +verilator+seed+110 +test=enable +seed=110 +window=100 \

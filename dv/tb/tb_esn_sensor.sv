@@ -43,10 +43,9 @@ module tb_esn_sensor;
   import "DPI-C" function void esn_sensor_enable(input int unsigned window);
   import "DPI-C" function void esn_sensor_discard();
   import "DPI-C" function void esn_sensor_word(input longint unsigned word);
-  import "DPI-C" function void esn_sensor_advance(input longint unsigned word);
   import "DPI-C" function void esn_sensor_idle();
   import "DPI-C" function int esn_sensor_window_open();
-  import "DPI-C" function int unsigned esn_sensor_timestep();
+  import "DPI-C" function int unsigned esn_sensor_window_status();
   import "DPI-C" function int unsigned esn_sensor_pending();
   import "DPI-C" function int esn_sensor_closing_marker(output longint unsigned word);
   import "DPI-C" function int esn_sensor_chain_start(input int unsigned chain);
@@ -324,15 +323,8 @@ module tb_esn_sensor;
   end
 
   function automatic void chain_started(input int unsigned chain);
-    longint unsigned held_word;
     if (chain_running)
       tb_error($sformatf("chain %0d started while chain %0d runs", chain, running_chain));
-
-    // The word held at the port may have closed the last window of the set already
-    if (chain != ApbChain && esn_sensor_pending() == 0 && aer_tvalid) begin
-      held_word = aer_tdata;
-      esn_sensor_advance(held_word);
-    end
     if (esn_sensor_chain_start(chain) != 0)
       tb_error($sformatf("chain %0d started out of order or without a full set", chain));
     $display("[%0d] chain %0d started", cycle, chain);
@@ -492,8 +484,9 @@ module tb_esn_sensor;
   endtask
 
   // Counters and status once the stream and every chain have ended
-  task automatic check_binner_idle(input string what, input bit with_status = 1'b1);
+  task automatic check_binner_idle(input string what, input bit enabled = 1'b1);
     logic [31:0] value;
+    logic [31:0] expected;
     int known;
     for (int unsigned offset = RegBinEvents; offset <= RegBinStarts; offset += 4) begin
       bus_read(offset, value);
@@ -507,12 +500,11 @@ module tb_esn_sensor;
                      offset, known
                  )));
     end
-    if (!with_status) return;
     bus_read(RegBinStatus, value);
-    if ((value & (BinSweeping | BinSet0Full | BinSet1Full | BinHeld)) != 0
-        || ((value & BinTimestep) >> 8) != esn_sensor_timestep())
-      tb_error($sformatf(
-               "%s: BIN_STATUS 0x%08x, expected timestep %0d and no full set", what, value, esn_sensor_timestep()));
+    if (!enabled) value &= ~(BinSet0Full | BinSet1Full);
+    expected = enabled ? esn_sensor_window_status() : '0;
+    if ((value & ~(BinTimestep | BinFillingSet)) != 0 || (value & (BinTimestep | BinFillingSet)) != expected)
+      tb_error($sformatf("%s: BIN_STATUS 0x%08x, the model expects 0x%08x", what, value, expected));
     if (!u_memory.idle()) tb_error($sformatf("%s: AXI traffic still in flight", what));
   endtask
 
@@ -529,13 +521,12 @@ module tb_esn_sensor;
     if (expect_held && held_cycles == 0) tb_error("the stream was never held");
   endtask
 
-  // Bits of a settings register that are compared. BIN_IDLE is compared on 16 bits and
-  // BIN_WINDOW on 31, because the interface gives no wider width for them.
+  // Bits a settings register keeps, the others read as zero
   function automatic logic [31:0] setting_bits(input int unsigned offset);
     case (offset)
-      RegBinWindow: return 32'h7FFF_FFFF;
-      RegBinIdle: return 32'h0000_FFFF;
       RegBinShape: return 32'h0F1F_FFFF;
+      RegBinSet0Base, RegBinSet0Base + 4, RegBinSet0Base + 8, RegBinChain1 - 4, RegBinChain1:
+      return 32'hFFFF_FFF0;
       default: return '1;
     endcase
   endfunction
@@ -555,8 +546,7 @@ module tb_esn_sensor;
     for (int unsigned offset = RegBinWindow; offset <= RegBinChain1; offset += 4) begin
       pattern = $urandom;
       bus_write(offset, pattern);
-      bus_expect(offset, offset >= RegBinSet0Base ? pattern & ~32'hF : pattern, setting_bits(offset),
-                 "binner setting read back");
+      bus_expect(offset, pattern & setting_bits(offset), '1, "binner setting read back");
     end
 
     // Settings are ignored while enabled, and a disabled binner takes no word
@@ -574,8 +564,7 @@ module tb_esn_sensor;
       drive_stream();
       begin
         repeat (400) @(posedge clk_i);
-        stream_pause = 1'b1;
-        while (aer_tvalid) @(posedge clk_i);
+        drain_stream();
         bus_write(RegBinCtrl, '0);
 
         // A request served just before the write shows its descriptor read some cycles later,
@@ -608,8 +597,7 @@ module tb_esn_sensor;
       begin
         wait (chain_running && running_chain != ApbChain);
         wait (u_memory.read_bursts >= reads_at_start + after_reads || !chain_running);
-        stream_pause = 1'b1;
-        while (aer_tvalid) @(posedge clk_i);
+        drain_stream();
         if (chain_running) begin
           stopped_chain_due = 1'b1;
           bus_write(RegCtrl, CtrlAbort);
@@ -625,6 +613,16 @@ module tb_esn_sensor;
     close_inference();
     wait_chains_done();
     check_binner_idle("after the abort");
+  endtask
+
+  // Stops the stream and waits until no accepted word waits in the binner, because a disable
+  // or a flush discards waiting words that the model has already binned
+  task automatic drain_stream();
+    logic [31:0] status;
+    stream_pause = 1'b1;
+    while (aer_tvalid) @(posedge clk_i);
+    do bus_read(RegBinStatus, status); while ((status & BinHeld) != 0);
+    repeat (4) @(posedge clk_i);
   endtask
 
   // After a flush the binner sweeps and starts again from set 0 with the same settings
