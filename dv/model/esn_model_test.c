@@ -473,6 +473,29 @@ static void test_generator(void) {
     CHECK(!status && result.err_code == 0 && result.layers_done == 2, "next of the last layer is ignored");
     esn_model_result_free(&result);
   }
+  {
+    int status;
+    esn_model_result result = run_spec("@desc=nopad h=1 w=1 k=7", 1, &status);
+    CHECK(!status && result.err_code == 2 && result.layers_done == 0, "1 x 1 map, k = 7, pad 0 is a shape error");
+    esn_model_result_free(&result);
+    result = run_spec("h=1 w=1 k=7 t=3", 1, &status);
+    CHECK(!status && result.err_code == 0 && result.layers_done == 1, "1 x 1 map, k = 7, pad 3 runs");
+    esn_model_result_free(&result);
+  }
+  {
+    int status;
+    esn_model_result result = run_spec("h=8 w=8 t=3 density=0 later=0.5", 1, &status);
+    CHECK(!status && result.events > 0, "later timesteps carry spikes");
+    esn_model_result_free(&result);
+    result = run_spec("h=8 w=8 t=3 density=0.5 later=0", 1, &status);
+    esn_model_result first_only = result;
+    result = run_spec("h=8 w=8 t=3 density=0.5", 1, &status);
+    CHECK(!status && first_only.events > 0 && 2u * first_only.events < result.events,
+          "later=0 leaves only the first timestep's spikes (%llu of %llu events)",
+          (unsigned long long)first_only.events, (unsigned long long)result.events);
+    esn_model_result_free(&first_only);
+    esn_model_result_free(&result);
+  }
   for (uint32_t seed = 1; seed <= 4; seed++) {
     int status;
     esn_model_result result = run_spec(seed & 1 ? "@masktable=decrease:1 h=10 w=10; cout=40" :

@@ -14,6 +14,7 @@
      reset        zero or sub (sub)
      mem, cls     write membranes, write class counts (1, 0)
      density      spike probability per input position and timestep (0.2)
+     later        spike probability of the timesteps after the first (density)
      retain       probability that a lane of a considered position is retained (0.5)
      pretain      probability that a position is considered for the mask (1.0)
      wdensity     probability that each of the two slots of a 2:4 group is valid (1.0)
@@ -37,7 +38,8 @@
      @malformed=KIND[:N]    corrupt N (1) input rows of layer 0. KIND is len0, lenbig, offlow,
                             offend, overlap, count, short or column. The key may repeat.
      @desc=KIND[:L]         corrupt the descriptor of layer L (0): height, width, cin, cout,
-                            kernel, stride, pad, timesteps, inw, outw, thresh, shape, align, next
+                            kernel, stride, pad, timesteps, inw, outw, thresh, shape, nopad, align,
+                            next
      @masktable=KIND[:L]    corrupt a row pointer table of layer L (0): decrease or rowfull
      @base=ADDR             first allocated byte (from the seed)
      @gap=N                 up to N random beats between structures (8)
@@ -89,12 +91,12 @@ static const char *const malformed_names[MALFORMED_KINDS] = {
     "len0", "lenbig", "offlow", "offend", "overlap", "count", "short", "column"};
 
 enum { DESC_HEIGHT, DESC_WIDTH, DESC_CIN, DESC_COUT, DESC_KERNEL, DESC_STRIDE, DESC_PAD,
-       DESC_TIMESTEPS, DESC_INW, DESC_OUTW, DESC_THRESH, DESC_SHAPE, DESC_ALIGN, DESC_NEXT,
+       DESC_TIMESTEPS, DESC_INW, DESC_OUTW, DESC_THRESH, DESC_SHAPE, DESC_NOPAD, DESC_ALIGN, DESC_NEXT,
        DESC_KINDS };
 
 static const char *const desc_names[DESC_KINDS] = {
     "height", "width", "cin", "cout", "kernel", "stride", "pad",
-    "timesteps", "inw", "outw", "thresh", "shape", "align", "next"};
+    "timesteps", "inw", "outw", "thresh", "shape", "nopad", "align", "next"};
 
 enum { GIVEN_H = 1, GIVEN_W = 2, GIVEN_CIN = 4, GIVEN_WI = 8, GIVEN_T = 16, GIVEN_P = 32 };
 
@@ -103,7 +105,7 @@ typedef struct {
   uint32_t kernel, stride, pad, timesteps;
   uint32_t in_code_width, out_code_width, leak, threshold;
   uint32_t reset_subtract, write_membranes, classifier;
-  double density, retain, position_retain, weight_density, ext_pad, edge, slack;
+  double density, later_density, retain, position_retain, weight_density, ext_pad, edge, slack;
   int weight_min, weight_max;
   int junk_lanes;
   int layout;
@@ -143,6 +145,7 @@ static void layer_defaults(layer_spec *layer) {
   layer->reset_subtract = 1;
   layer->write_membranes = 1;
   layer->density = 0.2;
+  layer->later_density = -1.0;
   layer->retain = 0.5;
   layer->position_retain = 1.0;
   layer->weight_density = 1.0;
@@ -191,7 +194,8 @@ static int parse_layer_key(layer_spec *layer, const char *key, const char *value
   struct {
     const char *name;
     double *field;
-  } probabilities[] = {{"density", &layer->density},        {"retain", &layer->retain},
+  } probabilities[] = {{"density", &layer->density},        {"later", &layer->later_density},
+                       {"retain", &layer->retain},
                        {"pretain", &layer->position_retain}, {"wdensity", &layer->weight_density},
                        {"extpad", &layer->ext_pad},          {"edge", &layer->edge},
                        {"slack", &layer->slack}};
@@ -504,6 +508,7 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
   uint32_t columns[136], codewords[192];
 
   for (uint32_t t = 0; t < layer->timesteps; t++) {
+    double density = t > 0 && layer->later_density >= 0.0 ? layer->later_density : layer->density;
     for (uint32_t block = 0; block < blocks; block++) {
       uint32_t region = desc->in_base + t * desc->in_t_stride + block * desc->in_ib_stride;
       uint32_t offset = dir_beats;
@@ -523,7 +528,7 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
             columns[spikes++] = layer->width - 1u;
           else if (channel < live)
             for (uint32_t column = 0; column < layer->width; column++)
-              if (rng_chance(&build->random, layer->density)) columns[spikes++] = column;
+              if (rng_chance(&build->random, density)) columns[spikes++] = column;
           if (kind == MALFORMED_COLUMN && channel == column_channel)
             columns[spikes++] = layer->width + rng_below(&build->random, 4);
           uint32_t count = esn_encode_channel(columns, spikes, width, codewords, 192);
@@ -703,6 +708,7 @@ static void corrupt_descriptor(builder *build, int kind, esn_descriptor *desc) {
       if (either) desc->in_height = desc->kernel - 1u;
       else desc->in_width = desc->kernel - 1u;
       break;
+    case DESC_NOPAD: desc->pad = 0; break;
     case DESC_ALIGN: {
       uint32_t choices = desc->last ? 13u : 14u;
       *fields[rng_below(random, choices)] += 4u * (1u + rng_below(random, 3));
