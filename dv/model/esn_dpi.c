@@ -20,6 +20,7 @@ unsigned int esn_expect_reg(unsigned int offset, int *known);
 int esn_scenario_check(void);
 int esn_scenario_check_partial(unsigned int layers_done);
 int esn_scenario_rebase(void);
+unsigned int esn_reset_reg(unsigned int offset, int *mapped);
 
 #ifdef __cplusplus
 }
@@ -249,4 +250,11 @@ int esn_scenario_rebase(void) {
   bench.snapshot = esn_image_copy(live_image());
   bench.fault.active = 0;
   return run_expectation();
+}
+
+/* Register map of esn_mem and the value of each register after reset */
+unsigned int esn_reset_reg(unsigned int offset, int *mapped) {
+  uint32_t word = offset & 0xFFCu;
+  *mapped = word <= 0x024u || (word >= 0x030u && word <= 0x044u) || (word >= 0x060u && word <= 0x07Cu);
+  return word == 0x000u ? 0x45534E01u : 0u;
 }

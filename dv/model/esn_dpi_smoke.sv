@@ -20,6 +20,10 @@ module esn_dpi_smoke;
   );
   import "DPI-C" function int unsigned esn_scenario_chain_base();
   import "DPI-C" function int unsigned esn_scenario_fault_beat();
+  import "DPI-C" function int unsigned esn_reset_reg(
+    input int unsigned offset,
+    output int mapped
+  );
   import "DPI-C" function int unsigned esn_expect_reg(
     input int unsigned offset,
     output int known
@@ -68,6 +72,13 @@ module esn_dpi_smoke;
     expect_true(esn_mem_resp(fault, 0) == 2 && esn_mem_resp(fault, 1) == 0, "SLVERR beat");
     expect_true(esn_expect_reg(32'h018, known) == 5, "AXI_READ expected");
     expect_true(esn_scenario_rebase() == 0 && esn_mem_resp(fault, 0) == 0, "rebase");
+
+    // Reset values and the esn_mem register map
+    expect_true(esn_reset_reg(32'h000, known) == 32'h45534E01 && known == 1, "ID reset value");
+    expect_true(esn_reset_reg(32'h014, known) == 0 && known == 1, "CHAIN_BASE reset value");
+    expect_true(esn_reset_reg(32'h07F, known) == 0 && known == 1, "SPU_BUSY7 with paddr[1:0] set");
+    expect_true(esn_reset_reg(32'h028, known) == 0 && known == 0, "0x028 unmapped");
+    expect_true(esn_reset_reg(32'h100, known) == 0 && known == 0, "binner range unmapped");
 
     if (errors == 0) $display("model-dpi: PASS");
     else $fatal(1, "model-dpi: FAIL (%0d)", errors);
