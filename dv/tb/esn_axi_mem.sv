@@ -50,6 +50,7 @@ module esn_axi_mem #(
   } write_beat_t;
 
   typedef struct {
+    logic [31:0] addr;
     logic [1:0] resp;
     longint unsigned due;
   } write_resp_t;
@@ -65,6 +66,11 @@ module esn_axi_mem #(
   longint unsigned write_bursts = 0;
   longint unsigned write_beats = 0;
   longint unsigned write_responses = 0;
+
+  // First error response since clear_errors(), with the address of its burst
+  bit error_seen = 1'b0;
+  bit error_is_write = 1'b0;
+  logic [31:0] error_burst_addr = '0;
 
   burst_t read_queue[$];
   burst_t write_queue[$];
@@ -92,6 +98,19 @@ module esn_axi_mem #(
   function automatic bit idle();
     return read_queue.size() == 0 && !s_axi_rvalid_o && write_queue.size() == 0
         && write_beats_pending.size() == 0 && response_queue.size() == 0 && !s_axi_bvalid_o;
+  endfunction
+
+  function automatic void clear_errors();
+    error_seen = 1'b0;
+    error_is_write = 1'b0;
+    error_burst_addr = '0;
+  endfunction
+
+  function automatic void note_error(bit is_write, logic [31:0] burst_addr);
+    if (error_seen) return;
+    error_seen = 1'b1;
+    error_is_write = is_write;
+    error_burst_addr = burst_addr;
   endfunction
 
   function automatic void clear_state();
@@ -127,7 +146,8 @@ module esn_axi_mem #(
                ));
 
     if (write_beat_index == write_queue[0].len) begin
-      response_queue.push_back('{resp: write_burst_resp, due: cycle + 64'(write_latency) - 1});
+      response_queue.push_back('{addr: write_queue[0].addr, resp: write_burst_resp,
+                               due: cycle + 64'(write_latency) - 1});
       void'(write_queue.pop_front());
       write_beat_index = 0;
       write_burst_resp = 2'b00;
@@ -174,6 +194,7 @@ module esn_axi_mem #(
       // Read data in request order
       if (s_axi_rvalid_o && s_axi_rready_i) begin
         read_beats++;
+        if (s_axi_rresp_o[1]) note_error(1'b0, read_queue[0].addr);
         if (read_beat_index == read_queue[0].len) begin
           void'(read_queue.pop_front());
           read_beat_index = 0;
@@ -201,6 +222,7 @@ module esn_axi_mem #(
 
       // Write responses
       if (s_axi_bvalid_o && s_axi_bready_i) begin
+        if (s_axi_bresp_o[1]) note_error(1'b1, response_queue[0].addr);
         void'(response_queue.pop_front());
         write_responses++;
       end

@@ -27,6 +27,10 @@ package esn_tb_pkg;
   import "DPI-C" function int esn_scenario_check();
   import "DPI-C" function int esn_scenario_rebase();
   import "DPI-C" function int esn_scenario_check_partial(input int unsigned layers_done);
+  import "DPI-C" function int unsigned esn_reset_reg(
+    input int unsigned offset,
+    output int mapped
+  );
 
   // Register offsets
   localparam int unsigned RegId = 32'h000;
@@ -45,6 +49,8 @@ package esn_tb_pkg;
   localparam int unsigned RegAddsHi = 32'h044;
   localparam int unsigned RegSpuBusy0 = 32'h060;
   localparam int unsigned RegLastMapped = 32'h07C;
+  localparam int unsigned RegBinnerFirst = 32'h100;
+  localparam int unsigned RegBinnerLast = 32'h13C;
 
   localparam logic [31:0] IdValue = 32'h45534E01;
   localparam int unsigned SpuCount = 8;
@@ -60,13 +66,15 @@ package esn_tb_pkg;
   localparam logic [31:0] IrqAborted = 32'h4;
   localparam logic [31:0] IrqMemBits = 32'hF;
 
+  localparam int unsigned ErrAxiRead = 5;
+  localparam int unsigned ErrAxiWrite = 6;
   localparam int unsigned ErrAborted = 7;
 
-  // A register offset is mapped when it names a register of the esn_mem map
+  // Register map and reset values come from the model
   function automatic bit reg_mapped(int unsigned offset);
-    return offset <= RegLayersDone
-        || (offset >= RegCyclesLo && offset <= RegAddsHi)
-        || (offset >= RegSpuBusy0 && offset <= RegLastMapped);
+    int mapped;
+    void'(esn_reset_reg(offset, mapped));
+    return mapped != 0;
   endfunction
 
   // Error accounting shared by the testbench and its checkers

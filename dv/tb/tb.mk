@@ -22,11 +22,13 @@ TB_MODEL_LIB ?= $(TB_BUILD)/libesn_model.a
 # busy, repeat, abort, reset), +spec lists the chains separated by '|', and
 # +seed, +latency, +bp, +timeout and +verilator+seed (random flop and RAM
 # contents at time zero) are fixed per test.
-TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_code_widths \
-  top_channels top_maps top_timesteps top_latency_bp top_streams top_neuron top_busy \
-  top_repeat top_abort top_abort_write top_abort_early top_reset top_reset_write \
-  top_err_read top_err_write top_err_desc top_err_malformed top_err_masktable \
-  perf_target perf_skew
+TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pads \
+  top_k5_pads top_k7_pads top_code_widths top_channels top_channels_narrow top_channels_wide \
+  top_maps top_classifier_1x1 top_timesteps top_latency_bp top_streams top_sparsity \
+  top_contexts top_psum_hits top_neuron top_busy top_repeat top_abort top_abort_write \
+  top_abort_early top_abort_streamed_k7 top_reset top_reset_write top_reset_points \
+  top_reset_points_streamed top_err_read top_err_write top_err_streamed top_err_desc \
+  top_err_shape top_err_malformed top_err_masktable perf_target perf_skew
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch
 
@@ -60,13 +62,36 @@ TB_ARGS_top_k5 := +verilator+seed+23 +test=chain +seed=23 \
   +spec="h=16 w=20 $(TB_K5) | h=32 w=28 $(TB_K5_S2)"
 TB_ARGS_top_k7 := +verilator+seed+24 +test=chain +seed=24 \
   +spec="h=16 w=20 $(TB_K7) | h=32 w=28 $(TB_K7_S2)"
+# The same combinations with the other padding, so that each one runs with padding 0 and the
+# maximum. The odd stride-2 maps put padding at the right and bottom edges.
+TB_ARGS_top_k3_pads := +verilator+seed+26 +test=chain +seed=26 +spec="h=16 w=20 k=3 s=1 p=0 \
+  wo=3; k=3 s=1 p=1 wo=4; k=3 s=1 p=0 wo=5; k=3 s=1 p=0 wo=6; k=3 s=1 p=1 wo=7; k=3 s=1 p=0 \
+  wo=8 | h=31 w=29 k=3 s=2 p=1 wo=3; k=3 s=2 p=0 wo=4; k=3 s=2 p=0 wo=5; k=3 s=2 p=0 wo=6 \
+  | h=15 w=17 wi=6 k=3 s=2 p=0 wo=7; k=3 s=2 p=0 wo=8"
+TB_ARGS_top_k5_pads := +verilator+seed+27 +test=chain +seed=27 +spec="h=20 w=22 k=5 s=1 p=0 \
+  wo=3; k=5 s=1 p=2 wo=4; k=5 s=1 p=0 wo=5; k=5 s=1 p=0 wo=6; k=5 s=1 p=2 wo=7; k=5 s=1 p=0 \
+  wo=8 | h=27 w=29 k=5 s=2 p=2 wo=3; k=5 s=2 p=0 wo=4; k=5 s=2 p=0 wo=5 \
+  | h=29 w=31 wi=5 k=5 s=2 p=0 wo=6; k=5 s=2 p=0 wo=7; k=5 s=2 p=0 wo=8"
+TB_ARGS_top_k7_pads := +verilator+seed+28 +test=chain +seed=28 +spec="h=26 w=27 density=0.1 k=7 \
+  s=1 p=0 wo=3; k=7 s=1 p=3 wo=4; k=7 s=1 p=0 wo=5; k=7 s=1 p=0 wo=6; k=7 s=1 p=3 wo=7; k=7 s=1 \
+  p=0 wo=8 | h=21 w=23 k=7 s=2 p=3 wo=3; k=7 s=2 p=0 wo=4 | h=19 w=21 k=7 s=2 p=0 wo=5; k=7 s=2 \
+  p=0 wo=6 | h=19 w=19 wi=6 k=7 s=2 p=0 wo=7; k=7 s=2 p=0 wo=8"
 TB_ARGS_top_code_widths := +verilator+seed+25 +test=chain +seed=25 +spec="h=12 w=12 wi=3 wo=8 \
   | h=12 w=12 wi=5 wo=7 | h=12 w=12 wi=6 wo=6 | h=12 w=12 wi=7 wo=5 | h=12 w=12 wi=8 wo=4 \
   density=0.5"
 TB_ARGS_top_channels := +verilator+seed+31 +test=chain +seed=31 +spec="h=10 w=12 cin=20 \
   cout=37 k=3 t=2; cout=17; cout=65 k=1; cout=1 | h=6 w=6 cin=1 cout=63 k=3; cout=128 k=1"
+TB_ARGS_top_channels_narrow := +verilator+seed+29 +test=chain +seed=29 +spec="h=8 w=8 cin=16 \
+  cout=2 k=3; cout=16; cout=5 | h=6 w=10 cin=3 cout=9 k=3 s=2 | h=8 w=8 cin=2 cout=15 k=1"
+TB_ARGS_top_channels_wide := +verilator+seed+40 +test=chain +seed=40 +spec="h=2 w=3 cin=512 \
+  cout=20 k=1 t=1 density=0.3; cout=512; cout=1 | h=3 w=3 cin=1 cout=512 k=3 t=1 \
+  | h=3 w=2 cin=509 cout=33 k=3 t=1"
 TB_ARGS_top_maps := +verilator+seed+32 +test=chain +seed=32 +spec="h=1 w=1 cin=16 cout=16 k=3 \
   p=1 t=2; cout=20 k=1 | h=1 w=128 cin=8 cout=16 k=3 t=1 | h=128 w=1 cin=8 cout=16 k=3 t=1"
+# One mask entry per tile, so that timesteps update one membrane on consecutive cycles
+TB_ARGS_top_classifier_1x1 := +verilator+seed+30 +test=chain +seed=30 +spec="h=1 w=1 cin=32 \
+  cout=10 k=1 t=4 cls=1 retain=1 density=0.5 | h=1 w=1 cin=16 cout=10 k=1 t=32 cls=1 retain=1 \
+  density=0.6"
 TB_ARGS_top_timesteps := +verilator+seed+33 +test=chain +seed=33 \
   +spec="h=8 w=8 t=1 | h=6 w=6 t=32 density=0.3"
 TB_ARGS_top_latency_bp := +verilator+seed+34 +test=chain +seed=34 +latency=250 +bp=30 \
@@ -74,6 +99,18 @@ TB_ARGS_top_latency_bp := +verilator+seed+34 +test=chain +seed=34 +latency=250 +
 TB_ARGS_top_streams := +verilator+seed+35 +test=chain +seed=35 +bp=10 +spec="h=12 w=40 wi=3 \
   extpad=0.5 edge=0.3 density=0.05 | h=12 w=20 wi=8 edge=0.5 density=0.99 | h=8 w=8 density=0 \
   | h=8 w=8 retain=0 | h=10 w=10 cout=32 pretain=0.3 retain=0.9 junk=1 wdensity=0.5"
+TB_ARGS_top_sparsity := +verilator+seed+37 +test=chain +seed=37 +spec="h=12 w=16 cin=32 \
+  cout=16 density=0.5 | h=12 w=16 cin=32 cout=16 k=5 density=0.3 wi=6 | h=12 w=16 cin=32 \
+  cout=16 density=0.1 wi=3 | h=12 w=16 cin=48 cout=16 k=1 density=0.03 wi=8 | h=12 w=16 \
+  cin=32 cout=16 k=7 density=0.01 wi=5"
+# A heavy first timestep with empty later ones, and the reverse
+TB_ARGS_top_contexts := +verilator+seed+38 +test=chain +seed=38 +bp=10 +spec="h=16 w=16 \
+  cin=32 cout=32 t=4 density=0.6 later=0 | h=12 w=12 cin=16 cout=16 t=4 density=0 later=0.5 \
+  | h=12 w=12 t=3 density=0.5 later=0.02"
+# Tiny maps with dense spikes, so that consecutive events and pairs hit one psum row
+TB_ARGS_top_psum_hits := +verilator+seed+39 +test=chain +seed=39 +spec="h=1 w=2 cin=128 \
+  cout=16 k=3 density=0.9 retain=1 | h=2 w=2 cin=256 cout=32 k=1 density=1 retain=1 \
+  | h=4 w=24 cin=64 cout=16 k=1 density=0.95 retain=1"
 TB_ARGS_top_neuron := +verilator+seed+36 +test=chain +seed=36 +spec="h=8 w=8 cout=24 cls=1 \
   mem=0 | h=8 w=8 reset=zero leak=0 thr=1 | h=8 w=8 leak=255 thr=32767 wmin=-128 wmax=127"
 
@@ -89,10 +126,16 @@ TB_ARGS_top_abort_write := +verilator+seed+44 +test=abort +seed=44 +after_writes
   +abort_both=1 +spec="h=16 w=16 cin=32 cout=32 t=2; cout=16"
 TB_ARGS_top_abort_early := +verilator+seed+45 +test=abort +seed=45 +after_cycles=3 \
   +spec="h=8 w=8 cin=16 cout=16"
+TB_ARGS_top_abort_streamed_k7 := +verilator+seed+58 +test=abort +seed=58 +after_reads=60 \
+  +spec="h=8 w=8 cin=48 cout=32 k=7 t=2 density=0.3"
 TB_ARGS_top_reset := +verilator+seed+46 +test=reset +seed=46 +after_reads=30 +bp=20 \
   +spec="@base=0 @gap=0 h=16 w=16 cin=32 cout=32 t=2; cout=16"
 TB_ARGS_top_reset_write := +verilator+seed+47 +test=reset +seed=47 +after_writes=5 \
   +spec="@base=0 @gap=0 h=12 w=12 cin=16 cout=32 t=2 | h=8 w=8"
+TB_ARGS_top_reset_points := +verilator+seed+48 +test=reset_points +seed=48 +resets=5 +bp=15 \
+  +spec="@base=0 @gap=0 h=16 w=16 cin=32 cout=32 t=2; cout=16 k=1"
+TB_ARGS_top_reset_points_streamed := +verilator+seed+49 +test=reset_points +seed=49 +resets=3 \
+  +spec="@base=0 @gap=0 h=8 w=8 cin=48 cout=16 k=7 t=2"
 
 # Errors, each chain followed by the same chain without the fault
 TB_ARGS_top_err_read := +verilator+seed+51 +test=chain +seed=51 +bp=10 \
@@ -106,6 +149,12 @@ TB_ARGS_top_err_desc := +verilator+seed+53 +test=chain +seed=53 +latency=40 \
   +spec="@desc=height h=8 w=8 | @desc=width:1 h=8 w=8; h=8 w=8 | @desc=cin | @desc=cout \
   | @desc=kernel | @desc=stride | @desc=pad | @desc=timesteps | @desc=inw | @desc=outw \
   | @desc=thresh | @desc=shape | @desc=align:1 h=8 w=8; h=8 w=8 | @desc=next h=8 w=8; h=8 w=8"
+TB_ARGS_top_err_streamed := +verilator+seed+57 +test=chain +seed=57 +spec="@err=read:weight:30 \
+  h=8 w=8 cin=48 cout=16 k=7 t=2 | @err=write:output:2 h=6 w=6 cin=230 cout=16 k=3 t=2 \
+  | @err=read:input:7 @resp=decerr h=6 w=6 cin=230 cout=20 k=3"
+# A 1 x 1 map with a 7 x 7 kernel and no padding, then legal 1 x 1 layers with k = 7
+TB_ARGS_top_err_shape := +verilator+seed+56 +test=chain +seed=56 +spec="@desc=nopad h=1 w=1 \
+  k=7 | h=1 w=1 k=7 t=3; cout=20 k=5 | @desc=nopad:1 h=4 w=4 k=3; k=7"
 TB_ARGS_top_err_malformed := +verilator+seed+54 +test=chain +seed=54 \
   +spec="@malformed=len0 @malformed=lenbig h=12 w=12 t=2 | @malformed=offlow \
   @malformed=offend h=12 w=12 | @malformed=overlap:2 @malformed=count h=12 w=12 \

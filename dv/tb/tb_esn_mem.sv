@@ -7,7 +7,6 @@ module tb_esn_mem;
   localparam realtime DriveSkew = 0.05ns;
   localparam int unsigned ApbWaitLimit = 64;
   localparam int unsigned PollInterval = 256;
-  localparam longint unsigned CycleTolerance = 8;
   localparam int unsigned ResetCycles = 4;
   localparam logic [31:0] IrqChainEnd = IrqDone | IrqError | IrqAborted;
   localparam int unsigned RegisterCount = (RegLastMapped >> 2) + 1;
@@ -188,6 +187,7 @@ module tb_esn_mem;
   longint unsigned after_writes;
   bit abort_both;
   int unsigned thin_rows;
+  int unsigned reset_count;
 
   // Chain state
   logic [31:0] chain_base;
@@ -400,6 +400,7 @@ module tb_esn_mem;
   task automatic start_chain(input logic [31:0] ctrl);
     reg_write(RegChainBase, chain_base);
     reg_write(RegIrqEnable, IrqChainEnd);
+    u_memory.clear_errors();
     reg_write(RegCtrl, ctrl);
     start_cycle   = cycle;
     flushing_seen = 1'b0;
@@ -445,22 +446,29 @@ module tb_esn_mem;
              what, cycle - start_cycle, u_memory.read_bursts, u_memory.write_beats);
   endtask
 
-  // irq_o follows IRQ_STATUS and IRQ_ENABLE, then W1C clears every bit
+  // irq_o follows IRQ_STATUS and IRQ_ENABLE from the cycle after the pready cycle of each
+  // write, then W1C clears every bit
   task automatic check_irq_line(input logic [31:0] irq_status);
     logic [31:0] enable;
     for (int bit_index = 0; bit_index < 4; bit_index++) begin
       enable = 32'h1 << bit_index;
       reg_write(RegIrqEnable, enable);
-      repeat (2) @(posedge clk_i);
       if (irq_o != ((irq_status & enable) != 0))
         tb_error($sformatf(
-                 "irq_o %0d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", irq_o, irq_status, enable));
+                 "irq_o %0d in the cycle after IRQ_ENABLE 0x%x was written, IRQ_STATUS 0x%x",
+                 irq_o,
+                 enable,
+                 irq_status
+                 ));
     end
 
+    reg_write(RegIrqEnable, IrqMemBits);
+    if (irq_o != ((irq_status & IrqMemBits) != 0))
+      tb_error($sformatf("irq_o %0d with every bit enabled, IRQ_STATUS 0x%x", irq_o, irq_status));
     reg_write(RegIrqStatus, IrqMemBits);
-    reg_expect(RegIrqStatus, '0, IrqMemBits, "IRQ_STATUS after clear");
+    if (irq_o) tb_error("irq_o in the cycle after IRQ_STATUS was cleared");
+    reg_expect(RegIrqStatus, '0, '1, "IRQ_STATUS after clear");
     reg_write(RegIrqEnable, IrqChainEnd);
-    repeat (2) @(posedge clk_i);
     if (irq_o) tb_error("irq_o still asserted after IRQ_STATUS was cleared");
   endtask
 
@@ -491,15 +499,38 @@ module tb_esn_mem;
             ));
     end
 
+    // The model leaves ERR_ADDR open for AXI errors, so it is checked against the burst that
+    // carried the first error response
+    if (snapshot(RegErrCode) == ErrAxiRead || snapshot(RegErrCode) == ErrAxiWrite) begin
+      if (!u_memory.error_seen)
+        tb_error($sformatf("ERR_CODE %0d without an error response", snapshot(RegErrCode)));
+      else if (u_memory.error_is_write != (snapshot(RegErrCode) == ErrAxiWrite))
+        tb_error($sformatf(
+                 "ERR_CODE %0d after an error response on %s",
+                 snapshot(
+                     RegErrCode
+                 ),
+                 u_memory.error_is_write ? "B" : "R"
+                 ));
+      else if (snapshot(RegErrAddr) != u_memory.error_burst_addr)
+        tb_error($sformatf(
+                 "ERR_ADDR 0x%08x, the erroring burst starts at 0x%08x",
+                 snapshot(
+                     RegErrAddr
+                 ),
+                 u_memory.error_burst_addr
+                 ));
+    end
+
     // Bounds on the counters the model leaves open
     busy_cycles = snapshot_pair(RegCyclesLo);
     adds = snapshot_pair(RegAddsLo);
-    if (use_irq && (busy_cycles + CycleTolerance < chain_cycles
-                    || busy_cycles > chain_cycles + CycleTolerance))
-      tb_error(
-          $sformatf(
-          "CYCLES %0d but the chain took %0d cycles from START to irq_o", busy_cycles, chain_cycles
-          ));
+    if (use_irq && busy_cycles != chain_cycles)
+      tb_error($sformatf(
+               "CYCLES %0d, expected %0d (one less than the cycles from the START pready cycle to the rise of irq_o)",
+               busy_cycles,
+               chain_cycles
+               ));
     for (int unsigned spu = 0; spu < SpuCount; spu++)
       if (64'(snapshot(RegSpuBusy0 + spu * 4)) > busy_cycles)
         tb_error(
@@ -595,7 +626,9 @@ module tb_esn_mem;
     logic [31:0] original;
     logic [31:0] pattern;
     bit slverr;
-    int unsigned unmapped[8] = '{'h028, 'h02C, 'h048, 'h05C, 'h080, 'h0FC, 'h200, 'hFFC};
+    int mapped;
+    logic [3:0] partial_strobes[5] = '{4'h0, 4'h1, 4'h7, 4'hE, 4'h8};
+    int unsigned far_unmapped[3] = '{'h200, 'h800, 'hFFC};
     int unsigned read_only[10] = '{
         RegId,
         RegStatus,
@@ -609,57 +642,123 @@ module tb_esn_mem;
         RegSpuBusy0
     };
 
-    reg_expect(RegId, IdValue, '1, "ID");
+    // Reset values, high words before their low words, and the unmapped holes
+    for (int offset = RegBinnerLast; offset >= 0; offset -= 4) begin
+      apb_access(1'b0, offset, '0, 4'h0, value, slverr);
+      pattern = esn_reset_reg(offset, mapped);
+      if (mapped != 0 && (slverr || value != pattern))
+        tb_error($sformatf(
+                 "register 0x%03x after reset: 0x%08x pslverr %0d, expected 0x%08x",
+                 offset,
+                 value,
+                 slverr,
+                 pattern
+                 ));
+      if (mapped == 0 && (!slverr || value != '0))
+        tb_error($sformatf("read of unmapped 0x%03x: pslverr %0d data 0x%08x", offset, slverr, value
+                 ));
+    end
     reg_expect(RegId | 3, IdValue, '1, "ID with paddr[1:0] set");
-    reg_expect(RegCtrl, '0, '1, "CTRL");
-    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS when idle");
 
-    // Read-write registers
+    // Read-write registers, reserved bits reading zero
     for (int i = 0; i < 4; i++) begin
       pattern = $urandom;
       reg_write(RegChainBase, pattern);
       reg_expect(RegChainBase, pattern & ~32'hF, '1, "CHAIN_BASE");
       reg_write(RegIrqEnable, pattern);
-      reg_expect(RegIrqEnable, pattern, IrqMemBits, "IRQ_ENABLE");
+      reg_expect(RegIrqEnable, pattern & IrqMemBits, '1, "IRQ_ENABLE");
     end
     reg_write(RegIrqEnable, '0);
+    reg_write(RegIrqStatus, '1);
+    reg_expect(RegIrqStatus, '0, '1, "IRQ_STATUS after writing ones while clear");
 
-    // Partial strobes write nothing
+    // A partial write changes nothing and answers with pslverr, START included
     reg_write(RegChainBase, 32'h0001_2340);
-    apb_access(1'b1, RegChainBase, 32'hFFFF_FFF0, 4'h7, value, slverr);
-    reg_expect(RegChainBase, 32'h0001_2340, '1, "CHAIN_BASE after a write with pstrb 0x7");
+    foreach (partial_strobes[i]) begin
+      apb_access(1'b1, RegChainBase, 32'hFFFF_FFF0, partial_strobes[i], value, slverr);
+      if (!slverr)
+        tb_error($sformatf("write with pstrb 0x%x answered without pslverr", partial_strobes[i]));
+      reg_expect(RegChainBase, 32'h0001_2340, '1, $sformatf(
+                 "CHAIN_BASE after a write with pstrb 0x%x", partial_strobes[i]));
+      apb_access(1'b1, RegIrqEnable, IrqMemBits, partial_strobes[i], value, slverr);
+      reg_expect(RegIrqEnable, '0, '1, $sformatf(
+                 "IRQ_ENABLE after a write with pstrb 0x%x", partial_strobes[i]));
+    end
+    apb_access(1'b1, RegCtrl, CtrlStart, 4'h1, value, slverr);
+    if (!slverr) tb_error("START with pstrb 0x1 answered without pslverr");
+    reg_expect(RegStatus, '0, '1, "STATUS after START with pstrb 0x1");
 
-    // Read-only registers
+    // Read-only registers ignore writes without an error
     foreach (read_only[i]) begin
       reg_read(read_only[i], original);
       reg_write(read_only[i], ~original);
       reg_expect(read_only[i], original, '1, "read-only register after a write");
     end
 
-    // Unmapped addresses
-    foreach (unmapped[i]) begin
-      apb_access(1'b0, unmapped[i], '0, 4'h0, value, slverr);
+    // Writes to unmapped addresses, the binner range included
+    for (int unsigned offset = 0; offset <= RegBinnerLast; offset += 4) begin
+      if (reg_mapped(offset)) continue;
+      apb_access(1'b1, offset, '1, 4'hF, value, slverr);
+      if (!slverr) tb_error($sformatf("write to unmapped 0x%03x without pslverr", offset));
+    end
+    foreach (far_unmapped[i]) begin
+      apb_access(1'b0, far_unmapped[i], '0, 4'h0, value, slverr);
       if (!slverr || value != '0)
         tb_error($sformatf(
-                 "read of unmapped 0x%03x: pslverr %0d data 0x%08x", unmapped[i], slverr, value));
-      apb_access(1'b1, unmapped[i], '1, 4'hF, value, slverr);
-      if (!slverr) tb_error($sformatf("write to unmapped 0x%03x without pslverr", unmapped[i]));
+                 "read of unmapped 0x%03x: pslverr %0d data 0x%08x", far_unmapped[i], slverr, value
+                 ));
+      apb_access(1'b1, far_unmapped[i], '1, 4'hF, value, slverr);
+      if (!slverr) tb_error($sformatf("write to unmapped 0x%03x without pslverr", far_unmapped[i]));
     end
 
     // ABORT while idle
     reg_write(RegIrqEnable, IrqChainEnd);
     reg_write(RegCtrl, CtrlAbort);
     repeat (8) @(posedge clk_i);
-    reg_expect(RegIrqStatus, '0, IrqMemBits, "IRQ_STATUS after ABORT while idle");
-    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after ABORT while idle");
+    reg_expect(RegIrqStatus, '0, '1, "IRQ_STATUS after ABORT while idle");
+    reg_expect(RegStatus, '0, '1, "STATUS after ABORT while idle");
     if (irq_o) tb_error("irq_o after ABORT while idle");
 
+    test_reset_apb_phases();
     if (apb_off_timing != 0)
       tb_error($sformatf(
                "%0d of %0d APB transfers did not take exactly one wait state",
                apb_off_timing,
                apb_transfers
                ));
+  endtask
+
+  // An APB transfer against the end of reset. Setup in the first cycle after reset, or setup
+  // in the last cycle of reset with the access phase in the first, takes the usual wait state.
+  // An access phase that begins earlier is held and completes in the second cycle after reset.
+  task automatic test_reset_apb_phases();
+    logic [31:0] value;
+    bit slverr;
+    int mapped;
+    string phases[3] = '{
+        "setup in the first cycle",
+        "setup in the last cycle of reset",
+        "access phase before the first cycle"
+    };
+    int unsigned expected_waits[3] = '{1, 1, 2};
+
+    for (int variant = 0; variant < 3; variant++) begin
+      reg_write(RegChainBase, 32'h0000_5670);
+      apply_reset(1'b0);
+      if (variant < 2) repeat (2 - variant) @(posedge clk_i);
+      apb_access(1'b0, RegId, '0, 4'h0, value, slverr);
+      if (value != IdValue || slverr || apb_last_waits != expected_waits[variant])
+        tb_error($sformatf(
+                 "ID read with %s: 0x%08x pslverr %0d after %0d wait states, expected %0d",
+                 phases[variant],
+                 value,
+                 slverr,
+                 apb_last_waits,
+                 expected_waits[variant]
+                 ));
+      if (variant == 2 && apb_last_waits == 2) apb_off_timing--;
+      reg_expect(RegChainBase, esn_reset_reg(RegChainBase, mapped), '1, "CHAIN_BASE after reset");
+    end
   endtask
 
   // START while busy and CHAIN_BASE written while busy leave the chain alone
@@ -670,6 +769,7 @@ module tb_esn_mem;
     start_chain(CtrlStart | CtrlAbort);
     wait_for_traffic("busy writes");
     reg_write(RegChainBase, chain_base ^ 32'h0010_0000);
+    reg_expect(RegChainBase, chain_base ^ 32'h0010_0000, '1, "CHAIN_BASE written while busy");
     reg_write(RegCtrl, CtrlStart);
     reg_read(RegStatus, status);
     if ((status & StatusBusy) == 0 && !irq_o) tb_error("STATUS.BUSY low while the chain runs");
@@ -784,6 +884,56 @@ module tb_esn_mem;
     check_irq_line(snapshot(RegIrqStatus));
   endtask
 
+  // Resets spread evenly over one full run of the chain, so that they fall into descriptor
+  // and window reads, accumulation and commit, and output writes. The chain must sit at the
+  // reset value of CHAIN_BASE (@base=0), because every other restart is a START in the first
+  // cycle out of reset.
+  task automatic test_reset_points();
+    longint unsigned full_cycles;
+    logic [31:0] reset_base;
+
+    build_chain(0);
+    start_chain(CtrlStart);
+    wait_chain_end(1'b1);
+    check_chain_end(1'b1);
+    check_irq_line(snapshot(RegIrqStatus));
+    full_cycles = end_cycle - start_cycle;
+
+    for (int unsigned point = 1; point <= reset_count; point++) begin
+      if (point == 1 || point % 2 == 0) start_chain(CtrlStart);
+      else begin
+        reg_write(RegCtrl, CtrlStart);
+        start_cycle = cycle;
+      end
+      after_reads  = 0;
+      after_writes = 0;
+      after_cycles = full_cycles * point / (reset_count + 1);
+      wait_for_traffic($sformatf("reset %0d of %0d", point, reset_count));
+      apply_reset(1'b1);
+      wait_reset_exit();
+
+      if (point % 2 == 0) begin
+        reg_write(RegCtrl, CtrlStart);
+        start_cycle = cycle;
+      end else begin
+        reg_expect(RegStatus, '0, '1, "STATUS in the first cycle after reset");
+        if (apb_last_waits != 1)
+          tb_error($sformatf("first APB read after reset took %0d wait states", apb_last_waits));
+        reg_read(RegChainBase, reset_base);
+        if (reset_base != chain_base)
+          tb_error($sformatf(
+                   "CHAIN_BASE resets to 0x%08x but the chain is at 0x%08x", reset_base, chain_base
+                   ));
+        reg_write(RegCtrl, CtrlStart);
+        start_cycle = cycle;
+      end
+      if (!u_memory.idle()) tb_error("AXI memory not idle after reset");
+      wait_chain_end(1'b0);
+      check_chain_end(1'b0);
+      check_irq_line(snapshot(RegIrqStatus));
+    end
+  endtask
+
   // Splits the '|' separated chains of +spec
   function automatic void split_chains(string text);
     int first = 0;
@@ -820,6 +970,7 @@ module tb_esn_mem;
     if (!$value$plusargs("after_writes=%d", after_writes)) after_writes = 0;
     if (!$value$plusargs("abort_both=%d", abort_both)) abort_both = 1'b0;
     if (!$value$plusargs("thin=%d", thin_rows)) thin_rows = 0;
+    if (!$value$plusargs("resets=%d", reset_count)) reset_count = 4;
     if (after_cycles == 0 && after_reads == 0 && after_writes == 0) after_reads = 24;
     split_chains(spec_list);
 
@@ -836,12 +987,13 @@ module tb_esn_mem;
 
     // First chain, disturbed as the test asks
     case (test_kind)
-      "chain":  run_chain(0, CtrlStart);
-      "regs":   test_registers();
-      "busy":   test_busy_controls();
+      "chain": run_chain(0, CtrlStart);
+      "regs": test_registers();
+      "busy": test_busy_controls();
       "repeat": test_repeat(0);
-      "abort":  test_abort();
-      "reset":  test_reset();
+      "abort": test_abort();
+      "reset": test_reset();
+      "reset_points": test_reset_points();
       default: begin
         tb_error($sformatf("unknown test kind %s", test_kind));
         finish_test();
