@@ -25,7 +25,8 @@ that was made and the test or run that covers it. A covering test marked
      - The neuron unit holds a row whose ordinal is still between read and
        write. Forwarding was rejected because it does not close at 533 MHz.
      - ``unit-neuron`` (one-entry tiles back to back), membrane hazard
-       assertion; ``top_maps`` (1 x 1 map); 1 x 1 with T = 32 (planned)
+       assertion; ``top_classifier_1x1`` (1 x 1 classifier, C_out 10, at
+       T = 4 and T = 32); ``top_maps``
    * - R2
      - Clearing a psum bank at allocation races an SPU that starts the new
        context at once and shares the single write port with the clear.
@@ -33,15 +34,17 @@ that was made and the test or run that covers it. A covering test marked
      - No clear at allocation. The commit writes zero to the lanes it reads,
        and every bank is swept after reset and after a flush before the
        first allocation.
-     - ``unit-accum``; sweep assertion; ``perf_skew``
+     - ``unit-accum``; sweep assertion; ``top_contexts`` (empty timesteps
+       behind a heavy one); ``top_psum_hits``; ``perf_skew``
    * - R3
      - A 2 to 16 channel layer ran all four groups, which read unwritten
        row pointer tables and wrote empty packets over real regions.
      - high
      - ``n_ob = ceil(C_out / 16)``. A group beyond it does no reads, pairs,
        commit or writes and only acknowledges windows.
-     - ``top_channels`` (C_out of 1, 17, 37, 63, 65 and 128, guard bands
-       checked); ``top_channels_512`` in ``test-top-long``
+     - ``top_channels_narrow`` (C_out of 2, 5, 9, 15 and 16);
+       ``top_channels`` (C_out of 1, 17, 37, 63, 65 and 128); guard bands
+       checked in both; ``top_channels_512`` in ``test-top-long``
    * - R4
      - A binner window starting at 4,294,960,000 us wraps, so every event
        closes a window or is dropped as backwards for 71 minutes.
@@ -67,7 +70,8 @@ that was made and the test or run that covers it. A covering test marked
      - high
      - One flush path: stop new AR and AW, complete issued bursts, clear all
        control state, sweep the psums.
-     - ``unit-dma`` (flush in mid-traffic); ``top_abort``,
+     - ``unit-dma`` (flush in mid-traffic); ``top_abort_streamed_k7`` and
+       ``top_err_streamed`` (streamed layers); ``top_abort``,
        ``top_abort_write``, ``top_err_read``, ``top_err_write``;
        ``top_abort_streamed`` in ``test-top-long``
    * - R8
@@ -92,7 +96,8 @@ that was made and the test or run that covers it. A covering test marked
      - high
      - Counts at most ``W_in``, packets at most ``L_max`` beats, directory
        entries checked, a failing row loaded empty and reported.
-     - ``unit-sbuf`` (malformed entries); ``top_err_malformed``
+     - ``unit-sbuf`` (malformed entries); ``top_err_malformed`` (a count
+       above ``W_in`` among others); ``top_streams``
    * - R11
      - Two-block prefetch per SPU covers 0.56 of the 0.84 beats per cycle a
        C_in = 256 3 x 3 layer at 95% sparsity needs.
@@ -116,13 +121,15 @@ that was made and the test or run that covers it. A covering test marked
      - Consistency checks (``H + 2p >= k``, ``W + 2p >= k``, output at most
        128) before any data access.
      - ``unit-seq`` (each descriptor check, no data access after the
-       descriptor); ``top_err_desc``
+       descriptor); ``top_err_shape`` (this case, then legal 1 x 1 layers
+       with k = 7); ``top_err_desc``
    * - R14
      - After a reset of the block alone, a held R beat or unfinished W burst
        meets the first transfer.
      - low
      - The specification requires the AXI slave to be reset with the block.
-     - ``top_reset``, ``top_reset_write``
+     - ``top_reset``, ``top_reset_write``, ``top_reset_points``,
+       ``top_reset_points_streamed``
    * - S1
      - Streamed layers need, per weight block, the windows of every context,
        but a ring loaded in (context, ib) order holds only one context's

@@ -23,36 +23,76 @@ has assertions on and a cycle watchdog, and prints one PASS or FAIL line.
 Top-level cases
 ---------------
 
-=====================================  ==========================================
-Area                                   Cases
-=====================================  ==========================================
-Shapes                                 every kernel (1, 3, 5, 7) x stride (1, 2)
-                                       x codeword width (3 to 8), padding 0 and
-                                       maximum; 1 x 1 and 128 x 128 maps; 1 and
-                                       512 channels; channel counts not multiples
-                                       of 4, 16 or 64; T = 1 and T = 32
-Chains                                 several layers of sharply changing shape,
-                                       each reading the previous output
-Streams                                extension chain ending on the last map
-                                       position; chains longer than the map;
-                                       empty streams; sparsity 50% to 99%
-Masks                                  fully pruned lane block; repeated psum-row
-                                       hits on consecutive cycles; C_out of 1,
-                                       16, 17, 63, 65 and 512 with guard bands
-Contexts                               an empty timestep finishing ahead of a
-                                       heavy earlier one; skewed contexts
-Errors                                 every descriptor check; malformed
-                                       directory entries and headers; AXI
-                                       SLVERR and DECERR on reads and writes;
-                                       abort mid-layer on resident and streamed
-                                       layers, each followed by a normal chain
-Reset                                  reset during reads, write bursts and
-                                       commits; APB access and START in the
-                                       first cycle after reset
-Performance                            target layer against 35% of peak; skewed
-                                       context against SPU utilization 0.6;
-                                       launch events per cycle
-=====================================  ==========================================
+Each test is a list of chains on a fixed seed (``dv/tb/tb.mk``). A chain of
+several layers covers several shape combinations in one run, because each
+layer reads the previous one's output. ``make test-top`` runs the first list
+in CI and ``make test-top-long`` the heavier runs.
+
+=====================  ==========================================  =============================
+Area                   Cases                                       Tests
+=====================  ==========================================  =============================
+Shapes                 every kernel (1, 3, 5, 7) x stride (1, 2)    ``top_k1``, ``top_k3``,
+                       x output codeword width (3 to 8), each       ``top_k5``, ``top_k7``,
+                       with padding 0 and the maximum; odd          ``top_k3_pads``,
+                       stride-2 maps with padding at the right      ``top_k5_pads``,
+                       and bottom edges; input widths 3 to 8        ``top_k7_pads``,
+                                                                    ``top_code_widths``
+Shape extremes         1 x 1, 1 x 128, 128 x 1 and 128 x 128        ``top_maps``,
+                       maps; 1 and 512 input and output channels;   ``top_channels``,
+                       channel counts not multiples of 4, 16 or     ``top_channels_narrow``,
+                       64 with guard bands; T = 1 and T = 32;       ``top_channels_wide``,
+                       chains whose shapes change sharply           ``top_timesteps``,
+                                                                    ``top_shapes``,
+                                                                    ``top_map_128``,
+                                                                    ``top_channels_512``
+Streams                extension chain ending on the last map       ``top_streams``,
+                       position; EXT chains longer than the map;    ``top_sparsity``
+                       empty streams; spike sparsity 50% to 99%
+Masks                  fully pruned lane block; 1 x 1 classifier    ``top_streams``,
+                       with one mask entry per tile at T = 4 and    ``top_classifier_1x1``,
+                       T = 32; repeated psum-row hits on            ``top_psum_hits``
+                       consecutive cycles
+Contexts               a heavy first timestep with empty later      ``top_contexts``,
+                       ones, and the reverse; skewed contexts       ``perf_skew``
+Registers              reset values with high words read first;     ``top_regs``
+                       unmapped holes and 0x100 to 0x13F;
+                       reserved bits; partial writes answered
+                       with ``pslverr``; an APB transfer in each
+                       phase against the end of reset
+Control                START and ``CHAIN_BASE`` while busy, START  ``top_busy``,
+                       with the interrupt pending; ``irq_o`` in    ``top_repeat``, every chain
+                       the cycle after each ``IRQ_ENABLE`` and
+                       ``IRQ_STATUS`` write; ``CYCLES`` exactly
+                       one less than the cycles from the START
+                       pready cycle to the rise of ``irq_o``;
+                       ``ERR_ADDR`` of an AXI error equal to the
+                       start of the burst that carried it
+Errors                 every descriptor check, a 1 x 1 map with a   ``top_err_desc``,
+                       7 x 7 kernel and no padding; malformed       ``top_err_shape``,
+                       directory entries and headers; bad row       ``top_err_malformed``,
+                       pointer tables; SLVERR and DECERR on every   ``top_err_masktable``,
+                       read and write kind, on resident and         ``top_err_read``,
+                       streamed layers, each chain run again        ``top_err_write``,
+                       after its error                              ``top_err_streamed``
+Abort                  ABORT after reads, during writes, three      ``top_abort``,
+                       cycles after START, on resident and          ``top_abort_write``,
+                       streamed layers, each followed by a normal   ``top_abort_early``,
+                       chain                                        ``top_abort_streamed_k7``,
+                                                                    ``top_abort_streamed``
+Reset                  reset of the block and the memory during     ``top_reset``,
+                       reads and write bursts, and at evenly        ``top_reset_write``,
+                       spread points of a chain (reads,             ``top_reset_points``,
+                       accumulation and commit, writes); APB        ``top_reset_points_streamed``,
+                       access and START in the first cycle after    ``top_reset_streamed``
+                       reset
+Performance            target layer against 35% of peak; skewed     ``perf_target``,
+                       context against SPU utilization 0.6          ``perf_skew``
+=====================  ==========================================  =============================
+
+A layer is streamed when its weights do not stay resident for a pass
+(``ceil(C_in / 16) * k^2`` above 128), for example ``C_in = 48`` with a 7 x 7
+kernel. Failing tests stay in their list and are named in ``TB_KNOWN_FAIL``
+with a reason, so they run in CI without failing it.
 
 Invariants
 ----------
