@@ -89,9 +89,17 @@ module tb_wfetch;
     end
   endtask
 
-  // SPU slot model: valid from the cycle after beat 8, released at random
+  // SPU slot model: valid from the cycle after beat 8, released at random, or in
+  // write order one block per release period when the period is set
+  typedef struct {
+    int unsigned spu;
+    int unsigned slot;
+  } held_t;
   logic [SpusPerGroup-1:0][WbufBlocks-1:0] slot_valid;
   int unsigned release_percent;
+  int unsigned release_period;
+  int unsigned release_timer;
+  held_t held_q[$];
 
   assign slot_free = ~slot_valid;
 
@@ -163,6 +171,7 @@ module tb_wfetch;
               expect_beat = 0;
               void'(expect_q.pop_front());
               slot_valid[spu][write.slot] <= 1'b1;
+              if (release_period != 0) held_q.push_back('{spu, write.slot});
             end else begin
               expect_beat++;
             end
@@ -172,6 +181,11 @@ module tb_wfetch;
       if (write_valid == '1) fail("write to both SPUs in one cycle");
 
       // Releases
+      if (release_period != 0 && held_q.size() > 0 && ++release_timer >= release_period) begin
+        release_timer = 0;
+        slot_valid[held_q[0].spu][held_q[0].slot] <= 1'b0;
+        void'(held_q.pop_front());
+      end
       for (int spu = 0; spu < SpusPerGroup; spu++) begin
         for (int slot = 0; slot < WbufBlocks; slot++) begin
           if (slot_valid[spu][slot] && $urandom_range(99) < release_percent)
@@ -253,6 +267,8 @@ module tb_wfetch;
     ready_percent = 70;
     gap_percent = 10;
     release_percent = 5;
+    release_period = 0;
+    release_timer = 0;
     clear = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -279,6 +295,21 @@ module tb_wfetch;
     ready_percent = 40;
     gap_percent = 30;
     run_case("k1");
+
+    // Slow in-order release with every slot reused. Each burst then waits for the slots
+    // of all the blocks it touches, including one it enters by a single beat.
+    @(negedge clk);
+    slot_valid = '0;
+    setup_layer(9, 14);
+    queue_command(0, 0, 14);
+    queue_command(1, 0, 14);
+    release_percent = 0;
+    release_period = 200;
+    ready_percent = 100;
+    gap_percent = 0;
+    run_case("in-order release");
+    release_period = 0;
+    held_q.delete();
 
     // Random runs
     for (int round = 0; round < 20; round++) begin
