@@ -9,6 +9,7 @@ import pathlib
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -62,10 +63,13 @@ NONBLOCKING = re.compile(r"^[\w\[\]\.:+\-*' ]+?\s<=\s")
 IF_HEAD = re.compile(r"^(end else if|if) \(")
 
 
-def rtl_files():
+def rtl_sources():
     listed = (ROOT / "rtl" / "esn_mem.f").read_text().split("\n")
-    names = [line.split("#")[0].strip() for line in listed]
-    return [name for name in names if name and pathlib.Path(name).name not in SKIP_FILES]
+    return [name for name in (line.split("#")[0].strip() for line in listed) if name]
+
+
+def rtl_files():
+    return [name for name in rtl_sources() if pathlib.Path(name).name not in SKIP_FILES]
 
 
 def unit_test(path):
@@ -183,6 +187,19 @@ def locate(source, row):
     return None
 
 
+def execute(command, log_path, limit):
+    # The whole process group goes on a time-out, so no simulator is left running
+    with log_path.open("w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+        try:
+            return process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
 def run_one(row, build, limit):
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
@@ -199,13 +216,12 @@ def run_one(row, build, limit):
     path.write_text("\n".join(lines))
 
     start = time.time()
+    if row["status"] == "equivalent":
+        return prove(row, source, work, limit), time.time() - start
     command = ["make", "-C", str(source), "BUILD=" + str(work / "build"), "JOBS=1", row["test"]]
-    with (work / "run.log").open("w") as log:
-        try:
-            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=limit).returncode
-        except subprocess.TimeoutExpired:
-            return "timeout", time.time() - start
+    status = execute(command, work / "run.log", limit)
+    if status is None:
+        return "timeout", time.time() - start
     seconds = time.time() - start
     text = (work / "run.log").read_text(errors="replace")
     binary = (work / "build" / "tb" / "tb_esn_mem" if row["test"].startswith("tb-")
@@ -221,6 +237,21 @@ def run_one(row, build, limit):
     return "error", seconds
 
 
+def prove(row, source, work, limit):
+    # Equivalence of the mutated module with the original, read the same way by eqy
+    top = pathlib.Path(row["file"]).stem
+    sections = []
+    for name, root in (("gold", ROOT), ("gate", source)):
+        files = " ".join(str(root / path) for path in rtl_sources())
+        sections.append(f"[{name}]\nread_slang --top {top} {files}\nprep -top {top}\nmemory_map\n")
+    (work / "proof.eqy").write_text("\n".join(sections) + "\n[strategy sby]\nuse sby\ndepth 5\n")
+    command = ["eqy", "-f", "-j", "2", "-d", str(work / "proof"), str(work / "proof.eqy")]
+    status = execute(command, work / "proof.log", limit)
+    if status is None:
+        return "timeout"
+    return "equivalent" if status == 0 else "unproved"
+
+
 def run(args):
     rows = [row for row in read_table() if not args.ci or row["ci"] == "yes"]
     if args.only:
@@ -229,11 +260,13 @@ def run(args):
     build.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = pool.map(lambda row: (row, *run_one(row, build, args.timeout)), rows)
-        for row, result, seconds in results:
+        futures = {pool.submit(run_one, row, build, args.timeout): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            result, seconds = future.result()
             # A survivor is acceptable only if the table records it as equivalent or waived
-            good = result == "killed" or (result == "survived"
-                                          and row["status"] in ("equivalent", "waived"))
+            good = result in ("killed", "equivalent") or (result == "survived"
+                                                          and row["status"] == "waived")
             passed += good
             failed += not good
             print(f"{row['id']} {row['test']:<18} {result:<9} {seconds:5.0f} s  "
@@ -251,7 +284,7 @@ def main():
     running = commands.add_parser("run", help="apply each row to a copy and run its test")
     running.add_argument("--build", required=True)
     running.add_argument("--jobs", type=int, default=2)
-    running.add_argument("--timeout", type=int, default=900)
+    running.add_argument("--timeout", type=int, default=2400)
     running.add_argument("--ci", action="store_true", help="only rows marked for CI")
     running.add_argument("--only", help="comma-separated row ids")
     args = parser.parse_args()
