@@ -36,7 +36,17 @@ Every RAM sits behind ``esn_ram_1p`` (one port) or ``esn_ram_1r1w`` (one read
 and one write port with per-slice enables). Both give read data one cycle
 after the request. A read and a write of the same address in the same cycle
 of an ``esn_ram_1r1w`` is never allowed, because a macro does not define the
-read data then; a bound checker asserts it.
+read data then, and a bound checker asserts it. The register file macros have
+a bit write mask but a single read enable, so a read with any slice enabled
+returns the whole row, and the read data holds until the next read. The data
+of ``esn_ram_1p`` is defined only in the cycle after a read.
+
+For synthesis the flow defines ``ESN_ASAP7_RAMS``, and each wrapper over 4,096
+bits is then built from ASAP7 macros tiled in depth and width, with the row
+of the last read selecting the read data. ``esn_ram_1r1w`` takes whichever of
+``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64`` gives
+the smallest total area, and ``esn_ram_1p`` uses ``fakeram7_128x64``. Smaller
+wrappers stay flops. Simulation always uses the behavioural model.
 
 Global control
 --------------
