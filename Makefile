@@ -17,7 +17,7 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit testbenches: dv/unit/<name>/tb_<name>.sv with a files.f beside it
 UNITS := $(notdir $(wildcard dv/unit/*))
-.PHONY: all lint elab test unit clean
+.PHONY: all lint elab test unit synth clean
 
 # Reference model and top-level testbench rules
 -include dv/model/model.mk
@@ -49,6 +49,18 @@ test:
 	  $(MAKE) --no-print-directory model-check || status=1; \
 	  $(MAKE) --no-print-directory test-top || status=1; \
 	  exit $$status
+
+# ASAP7 synthesis and slow-corner timing through the OpenROAD flow in $(FLOW_HOME)
+SYN_TOP ?= esn_spu esn_group
+SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  ESN_ROOT=$(CURDIR) SYN_TOP=$* WORK_HOME=$(abspath $(BUILD))/syn FLOW_VARIANT=base NUM_CORES=$(JOBS)
+
+synth: $(addprefix synth-,$(SYN_TOP))
+
+synth-%:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	TMPDIR=/tmp $(SYN_FLOW) synth
+	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
 
 clean:
 	rm -rf $(BUILD)

@@ -12,6 +12,12 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE :=
 
+# RAM wrappers over 4,096 bits become tiles of these macros
+export VERILOG_DEFINES = -D ESN_ASAP7_RAMS
+ESN_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(ESN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(ESN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,8 +1,52 @@
-# Worst setup path of a synthesized netlist at the slow corner (no wires): sta syn/timing.tcl
-set libs [regexp -all -inline {\S+} $::env(ESN_LIBS)]
-foreach lib $libs { read_liberty $lib }
-read_verilog $::env(ESN_NETLIST)
-link_design $::env(ESN_TOP)
-read_sdc $::env(ESN_SDC)
-report_checks -path_delay max -group_path_count 1 -digits 0
-report_worst_slack -max -digits 0
+# Cells, macros and worst setup paths of one synthesized block at the slow corner
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+proc fail {message} {
+  puts "synth $::env(DESIGN_NAME): $message"
+  exit 1
+}
+
+# Cell and macro counts
+set stat_name $::env(REPORTS_DIR)/synth_stat.txt
+if {[catch {open $stat_name} stat_file]} {
+  fail "no synthesis report $stat_name"
+}
+set stat [read $stat_file]
+close $stat_file
+
+if {![regexp -line {^\s*(\d+)\s+\S+\s+cells\s*$} $stat -> cells]} {
+  fail "no cell count in $stat_name"
+}
+set macros 0
+set macro_lines [regexp -all -inline -line {^\s*(\d+)\s+[\d.eE+-]+\s+(fake\w+)\s*$} $stat]
+foreach {line count name} $macro_lines {
+  incr macros $count
+}
+
+set netlist_cells 0
+set netlist_macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  incr netlist_cells
+  if {[[$inst getMaster] isBlock]} {
+    incr netlist_macros
+  }
+}
+if {$netlist_cells != $cells || $netlist_macros != $macros} {
+  fail "report counts $cells cells and $macros macros, netlist $netlist_cells and $netlist_macros"
+}
+
+# The reset tree is not buffered before placement, so recovery and removal checks are left out.
+set sta_recovery_removal_checks_enabled 0
+
+sta::redirect_string_begin
+report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 \
+  -format summary -digits 0
+set summary [sta::redirect_string_end]
+if {![regexp -line {^\S.*\s(-?\d+)\s*$} $summary -> slack]} {
+  fail "no setup path in the WC summary:\n$summary"
+}
+
+puts "synth $::env(DESIGN_NAME): cells $cells, macros $macros, worst setup slack $slack ps at WC"
+puts $summary
+report_checks -path_delay max -scenes WC -fields {fanout} -digits 0
