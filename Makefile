@@ -18,7 +18,7 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit testbenches: dv/unit/<name>/tb_<name>.sv with a files.f beside it
 UNITS := $(notdir $(wildcard dv/unit/*))
-.PHONY: all lint elab test unit mutants clean
+.PHONY: all lint elab test unit mutants synth clean
 
 # Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
@@ -58,6 +58,18 @@ test:
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the sources
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+
+# ASAP7 synthesis and slow-corner timing through the OpenROAD flow in $(FLOW_HOME)
+SYN_TOP ?= esn_spu esn_group
+SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  ESN_ROOT=$(CURDIR) SYN_TOP=$* WORK_HOME=$(abspath $(BUILD))/syn FLOW_VARIANT=base NUM_CORES=$(JOBS)
+
+synth: $(addprefix synth-,$(SYN_TOP))
+
+synth-%:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	TMPDIR=/tmp $(SYN_FLOW) synth
+	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
 
 clean:
 	rm -rf $(BUILD)
