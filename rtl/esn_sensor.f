@@ -2,6 +2,7 @@ rtl/esn_pkg.sv
 rtl/esn_ram_1p.sv
 rtl/esn_ram_1r1w.sv
 rtl/esn_sync_reset.sv
+rtl/esn_fifo.sv
 rtl/esn_regs.sv
 rtl/esn_dma_read.sv
 rtl/esn_dma_write.sv
@@ -16,9 +17,14 @@ rtl/esn_tiler.sv
 rtl/esn_tile_issuer.sv
 rtl/esn_seq.sv
 rtl/esn_sched.sv
+rtl/esn_fetch_pkg.sv
 rtl/esn_widx_decoder.sv
 rtl/esn_gap_decoder.sv
 rtl/esn_wbuf.sv
+rtl/esn_fetch_pair.sv
+rtl/esn_fetch_walker.sv
+rtl/esn_fetch_header.sv
+rtl/esn_fetch_dispatch.sv
 rtl/esn_fetch.sv
 rtl/esn_launch.sv
 rtl/esn_im2col.sv
