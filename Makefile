@@ -9,14 +9,33 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
-RTL_MEM := $(shell sed -e 's/\#.*//' rtl/esn_mem.f)
+# Independent goals and their parts run in parallel, sharing JOBS slots with every
+# recursive make. A clean among the goals keeps the order as written, because it would
+# otherwise race the builds.
+ifeq ($(MAKELEVEL)$(filter clean,$(MAKECMDGOALS)),0)
+MAKEFLAGS += -j$(JOBS)
+endif
 
+# Shipped tops, each with its file list rtl/<top>.f
+TOPS := esn_mem
+
+RTL_MEM := $(shell sed -e 's/\#.*//' rtl/esn_mem.f)
+TOP_FILES = $$(sed -e 's/\#.*//' rtl/$*.f)
+TOP_LIST = @test -f rtl/$*.f || { echo "$@: file list rtl/$*.f not found"; exit 1; }
+
+# Unit testbenches build with one compile job each, because several build at once
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl -Iinclude
+UNIT_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j 1
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit testbenches: dv/unit/<name>/tb_<name>.sv with a files.f beside it
 UNITS := $(notdir $(wildcard dv/unit/*))
+UNIT_LOGS := $(BUILD)/unit/logs
+
+# Parts of the test target, the longest first; an included test list adds its own
+TEST_PARTS := test-top model-check unit
+
 .PHONY: all lint elab test unit clean
 
 # Reference model and top-level testbench rules
@@ -25,30 +44,57 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 
 all: lint elab test
 
-lint:
-	$(VERILATOR) --lint-only -Wall -Irtl rtl/esn_lint.vlt $(RTL_MEM) --top-module esn_mem
-	$(SLANG) -q --top esn_mem $(RTL_MEM)
+lint: $(addprefix lint-verilator-,$(TOPS)) $(addprefix lint-slang-,$(TOPS))
 
-elab:
-	TMPDIR=/tmp $(YOSYS) -q -c syn/elab.tcl
+lint-verilator-%:
+	$(TOP_LIST)
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/esn_lint.vlt $(TOP_FILES) --top-module $*
+
+lint-slang-%:
+	$(TOP_LIST)
+	$(SLANG) -q --top $* $(TOP_FILES)
+
+elab: $(addprefix elab-,$(TOPS))
+
+elab-%:
+	$(TOP_LIST)
+	TMPDIR=/tmp ESN_TOP=$* $(YOSYS) -q -c syn/elab.tcl
 
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$* -o tb_$* --top-module tb_$* \
+	$(VERILATOR) $(UNIT_VFLAGS) -Mdir $(BUILD)/unit/$* -o tb_$* --top-module tb_$* \
 	  $(shell sed -e 's/\#.*//' dv/unit/$*/files.f) dv/unit/$*/tb_$*.sv > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
 	$(BUILD)/unit/$*/tb_$* $(RUNFLAGS)
 
-unit: $(addprefix unit-,$(UNITS))
+# One unit testbench with its log and exit status kept for the summary
+unit-result-%:
+	@mkdir -p $(UNIT_LOGS)
+	@$(MAKE) --no-print-directory unit-$* > $(UNIT_LOGS)/$*.log 2>&1; \
+	  echo $$? > $(UNIT_LOGS)/$*.status; \
+	  grep -E '^(PASS|FAIL) ' $(UNIT_LOGS)/$*.log | tail -1 \
+	  || echo "FAIL tb_$* (no result line, exit status $$(cat $(UNIT_LOGS)/$*.status))"
 
-# Unit tests, the model's own checks and the top-level list; every part runs even if one fails
+# A unit passes only with exit status 0 and its PASS line
+unit:
+	@rm -f $(addprefix $(UNIT_LOGS)/,$(addsuffix .status,$(UNITS)))
+	@$(MAKE) --no-print-directory -k $(addprefix unit-result-,$(UNITS)) || true
+	@passed=0; failures=""; \
+	for name in $(UNITS); do \
+	  status=$$(cat $(UNIT_LOGS)/$$name.status 2>/dev/null || echo 1); \
+	  if [ "$$status" = 0 ] && grep -qE "^PASS tb_$$name([: ]|$$)" $(UNIT_LOGS)/$$name.log; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failures="$$failures $$name"; \
+	  fi; \
+	done; \
+	echo "unit: $$passed passed, $$(echo $$failures | wc -w) failed"; \
+	[ -z "$$failures" ] || { echo "unit: failing:$$failures (logs in $(UNIT_LOGS))"; exit 1; }
+
+# Every part runs even if another fails, and each prints its own summary
 test:
 	@mkdir -p $(BUILD)
-	@status=0; \
-	  $(MAKE) --no-print-directory -k unit || status=1; \
-	  $(MAKE) --no-print-directory model-check || status=1; \
-	  $(MAKE) --no-print-directory test-top || status=1; \
-	  exit $$status
+	@$(MAKE) --no-print-directory -k $(TEST_PARTS)
 
 clean:
 	rm -rf $(BUILD)

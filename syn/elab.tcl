@@ -1,13 +1,11 @@
-# Elaboration check: the whole shipped design must read, and have no latch, logic loop or bad driver
+# Elaboration check of one shipped top (ESN_TOP): it must read, and have no latch, logic loop or bad driver
 yosys -import
 
-foreach top {esn_mem} {
-  design -reset
-  read_slang -f rtl/$top.f --top $top
-  hierarchy -check -top $top
-  yosys proc
-  opt_clean
-  select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
-  check -assert
-  log "elab $top: clean"
-}
+set top $::env(ESN_TOP)
+read_slang -f rtl/$top.f --top $top
+hierarchy -check -top $top
+yosys proc
+opt_clean
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+check -assert
+log "elab $top: clean"

@@ -203,10 +203,10 @@ endef
 
 test-top: $(TB_BIN)
 	@rm -f $(addprefix $(TB_LOGS)/,$(addsuffix .status,$(TB_TESTS)))
-	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix tb-result-,$(TB_TESTS))
+	@$(MAKE) --no-print-directory $(addprefix tb-result-,$(TB_TESTS))
 	@$(call TB_SUMMARY,$(TB_TESTS),test-top)
 
 test-top-long: $(TB_BIN)
 	@rm -f $(addprefix $(TB_LOGS)/,$(addsuffix .status,$(TB_TESTS_LONG)))
-	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix tb-result-,$(TB_TESTS_LONG))
+	@$(MAKE) --no-print-directory $(addprefix tb-result-,$(TB_TESTS_LONG))
 	@$(call TB_SUMMARY,$(TB_TESTS_LONG),test-top-long)

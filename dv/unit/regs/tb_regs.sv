@@ -201,7 +201,7 @@ module tb_regs_bench #(
     lag_adds = ref_adds;
     lag_spu_busy = ref_spu_busy;
 
-    // Interrupt state
+    // Completed writes and interrupt sources
     write_done = psel && penable && pready && pwrite && (pstrb == 4'hF);
     irq_set = {
       27'd0,
@@ -243,6 +243,8 @@ module tb_regs_bench #(
       bin_start_valid <= 1'b0;
     end
     if (rst_n && auto_busy && start) busy <= 1'b1;
+
+    // Interrupt state
     if (!rst_n) begin
       reset_seen = 1'b1;
       ref_irq_status = '0;

@@ -65,8 +65,12 @@ testbench (`make unit-<name>`), the reference model's own checks
 (`make test-top`); `make test-top-long` holds the longer runs. Simulation is
 Verilator 5.052 with assertions on and random initial flop and RAM contents;
 lint is Verilator `-Wall` and slang, and `make elab` reads the design in Yosys
-and checks for latches, logic loops and bad drivers. `JOBS` sets the build
-parallelism.
+and checks for latches, logic loops and bad drivers. Both check every top
+listed in `TOPS` in the Makefile, and a top without its file list fails
+them. `JOBS` sets the parallelism: independent goals and the parts of
+`make test` run side by side in `JOBS` slots, so the unit testbenches build
+and run while the top-level testbench builds, and the top-level tests run
+`JOBS` at a time. Each part prints its own summary line.
 
 ## Measured results
 
@@ -91,5 +95,5 @@ flow configuration, the constraints and a timing report script.
 | No coverage, formal or mutant targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
 | `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
-| `make lint elab test` takes about 16 minutes on 8 cores (`.ci/run`, 960 s), against an aim of 10 | The full design verilates to a large C++ model; the testbench builds it with `-fno-inline` at Verilator's default optimization. |
+| `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks now running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build: Verilator's conversion of the full design is single-threaded (about 4 minutes here on a loaded machine, 12 during this run), followed by about 390 C++ files. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. |
 | Performance at 99% sparsity is read-bound in the fetch unit | About 0.75 S-Buffer reads per cycle per SPU; the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
