@@ -36,11 +36,12 @@ UNIT_LOGS := $(BUILD)/unit/logs
 # Parts of the test target, the longest first; an included test list adds its own
 TEST_PARTS := test-top model-check unit
 
-.PHONY: all lint elab test unit clean
+.PHONY: all lint elab test unit mutants clean
 
-# Reference model and top-level testbench rules
+# Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+-include dv/tb/sensor.mk
 
 all: lint elab test
 
@@ -95,6 +96,10 @@ unit:
 test:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -k $(TEST_PARTS)
+
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the sources
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
