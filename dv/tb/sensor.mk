@@ -15,6 +15,9 @@ model-binner: $(MODEL_BUILD)/esn_binner
 
 model-check: model-binner
 
+# The sensor list runs as a part of make test
+TEST_PARTS += test-sensor
+
 SENSOR_BUILD := $(BUILD)/sensor
 SENSOR_LOGS := $(SENSOR_BUILD)/logs
 SENSOR_BIN := $(SENSOR_BUILD)/tb_esn_sensor
@@ -119,10 +122,10 @@ test-sensor test-sensor-long: TB_KNOWN_FAIL = $(TB_SENSOR_KNOWN_FAIL)
 
 test-sensor: $(SENSOR_BIN)
 	@rm -f $(addprefix $(SENSOR_LOGS)/,$(addsuffix .status,$(TB_SENSOR_TESTS)))
-	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix sensor-result-,$(TB_SENSOR_TESTS))
+	@$(MAKE) --no-print-directory $(addprefix sensor-result-,$(TB_SENSOR_TESTS))
 	@$(call TB_SUMMARY,$(TB_SENSOR_TESTS),test-sensor)
 
 test-sensor-long: $(SENSOR_BIN)
 	@rm -f $(addprefix $(SENSOR_LOGS)/,$(addsuffix .status,$(TB_SENSOR_TESTS_LONG)))
-	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix sensor-result-,$(TB_SENSOR_TESTS_LONG))
+	@$(MAKE) --no-print-directory $(addprefix sensor-result-,$(TB_SENSOR_TESTS_LONG))
 	@$(call TB_SUMMARY,$(TB_SENSOR_TESTS_LONG),test-sensor-long)
