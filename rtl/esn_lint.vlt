@@ -4,7 +4,7 @@ lint_off -rule UNUSEDPARAM -file "*/esn_pkg.sv"
 // The accumulator needs only the tile slot, ordinal and lanes of a mask entry
 lint_off -rule UNUSEDSIGNAL -file "*/esn_accum.sv" -match "*mbuf_accum_entry_i*"
 // The tile slot is carried to the write stage for the bound checker only
-lint_off -rule UNUSEDSIGNAL -file "*/esn_accum.sv" -match "*s4_bundle_q*"
+lint_off -rule UNUSEDSIGNAL -file "*/esn_accum_lanes.sv" -match "*s4_bundle_q*"
 // The mask filter port list carries the layer configuration for uniformity, the index needs none of it
 lint_off -rule UNUSEDSIGNAL -file "*/esn_mask_filter.sv" -match "*seq_all_cfg_i*"
 // The mask filter keeps no lane masks

@@ -277,6 +277,15 @@ package esn_pkg;
     sbuf_addr_t ring_base;
   } pair_t;
 
+  // Accumulator bundle fields that travel with every stage
+  typedef struct packed {
+    logic      valid;
+    logic      pair_end;
+    logic      ctx_end;
+    ctx_slot_t ctx_slot;
+    logic      tile_slot;
+  } accum_bundle_t;
+
   // Commit read of one psum row from both SPUs of a group
   typedef struct packed {
     ctx_slot_t  ctx_slot;

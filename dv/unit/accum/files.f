@@ -1,6 +1,8 @@
 rtl/esn_pkg.sv
 rtl/esn_ram_1r1w.sv
 rtl/esn_psum_bank.sv
+rtl/esn_accum_issue.sv
+rtl/esn_accum_lanes.sv
 rtl/esn_accum.sv
 rtl/checkers/esn_ram_1r1w_chk.sv
 rtl/checkers/esn_accum_chk.sv

@@ -1,0 +1,315 @@
+// Bundle issue of the accumulator. Events from the mask filter wait in a short queue, and each
+// cycle we issue a bundle of up to three of them with at most four active columns and one event
+// per psum sub-bank. The weight sets of the pairs in flight are held here until the
+// read-modify-write lanes have read the last bundle of each pair.
+module esn_accum_issue
+  import esn_pkg::*;
+#(
+    parameter  int unsigned WeightSets       = 3,
+    localparam int unsigned RowWidth         = $clog2(PsumSubBankRows),
+    localparam int unsigned WeightIndexWidth = $clog2(WeightSets)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    // Events and weights
+    input logic filter_accum_valid_i,
+    output logic accum_filter_ready_o,
+    input logic [IssueWidth-1:0] filter_accum_event_valid_i,
+    input psum_event_t [IssueWidth-1:0] filter_accum_event_i,
+    input logic filter_accum_pair_end_i,
+    input pair_tag_t filter_accum_tag_i,
+    input logic fetch_accum_weights_valid_i,
+    output logic accum_fetch_weights_ready_o,
+    input pair_weights_t fetch_accum_weights_i,
+    // Lane-mask store write in this cycle, and the zero sweep
+    input logic mask_write_valid_i,
+    input logic mask_write_tile_slot_i,
+    input ordinal_t mask_write_ordinal_i,
+    input logic sweep_busy_i,
+    // Bundle to the lanes
+    output accum_bundle_t issue_lanes_bundle_o,
+    output logic [PsumSubBanks-1:0] issue_lanes_way_valid_o,
+    output logic [PsumSubBanks-1:0][RowWidth-1:0] issue_lanes_way_row_o,
+    output col_vec_t [PsumSubBanks-1:0] issue_lanes_way_cols_o,
+    output logic [WeightIndexWidth-1:0] issue_lanes_weight_index_o,
+    // Weight set read by the adder trees, and its release
+    input logic [WeightIndexWidth-1:0] lanes_issue_weight_index_i,
+    output logic [NumStreams-1:0][NumLanes-1:0][WeightWidth-1:0] issue_lanes_weights_o,
+    input logic lanes_issue_weight_free_i
+);
+
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned WeightCountWidth = $clog2(WeightSets + 1);
+  localparam int unsigned SubBankWidth = $clog2(PsumSubBanks);
+  localparam int unsigned ColCountWidth = $clog2(NumStreams + 1);
+
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [SubBankWidth-1:0] sub_bank_t;
+  typedef logic [ColCountWidth-1:0] col_count_t;
+  typedef logic [WeightIndexWidth-1:0] weight_index_t;
+
+  // One queued event, or a bare pair end when has_event is clear
+  typedef struct packed {
+    logic      pair_end;
+    logic      has_event;
+    ordinal_t  ordinal;
+    col_vec_t  cols;
+    pair_tag_t tag;
+  } queue_entry_t;
+
+  function automatic col_vec_t lowest_cols(col_vec_t cols);
+    col_vec_t   result;
+    col_count_t count;
+    result = '0;
+    count  = '0;
+    for (int col = 0; col < NumStreams; col++) begin
+      if (cols[col] && count < col_count_t'(MaxBundleCols)) begin
+        result[col] = 1'b1;
+        count       = count + col_count_t'(1);
+      end
+    end
+    return result;
+  endfunction
+
+  logic weight_free;
+
+  assign weight_free = lanes_issue_weight_free_i;
+
+  // Event queue
+  queue_entry_t [          QueueDepth-1:0] queue_q;
+  logic         [     QueueCountWidth-1:0] queue_count_q;
+  queue_entry_t [          IssueWidth-1:0] push_entry;
+  logic         [$clog2(IssueWidth+1)-1:0] push_count;
+  logic         [$clog2(IssueWidth+1)-1:0] pop_count;
+  logic                                    push;
+
+  assign accum_filter_ready_o = queue_count_q <= QueueCountWidth'(QueueDepth - IssueWidth);
+  assign push = filter_accum_valid_i && accum_filter_ready_o;
+
+  // Compact the valid events and mark the last one with the pair end. A pair end without
+  // events becomes an entry of its own.
+  always_comb begin
+    push_entry = '0;
+    push_count = '0;
+    for (int position = 0; position < IssueWidth; position++) begin
+      if (filter_accum_event_valid_i[position]) begin
+        push_entry[push_count].has_event = 1'b1;
+        push_entry[push_count].ordinal   = filter_accum_event_i[position].ordinal;
+        push_entry[push_count].cols      = filter_accum_event_i[position].cols;
+        push_entry[push_count].tag       = filter_accum_tag_i;
+        push_count++;
+      end
+    end
+    if (filter_accum_pair_end_i) begin
+      if (push_count == 0) begin
+        push_entry[0].tag = filter_accum_tag_i;
+        push_count = 1;
+      end
+      push_entry[push_count-1].pair_end = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_count_q <= '0;
+    end else if (clear_i) begin
+      queue_count_q <= '0;
+    end else begin
+      queue_count_q <= queue_count_q - QueueCountWidth'(pop_count)
+                     + (push ? QueueCountWidth'(push_count) : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int position = 0; position < QueueDepth; position++) begin
+      if (position + int'(pop_count) < int'(queue_count_q)) begin
+        queue_q[position] <= queue_q[position+int'(pop_count)];
+      end else if (push) begin
+        for (int input_index = 0; input_index < IssueWidth; input_index++) begin
+          if (position + int'(pop_count) == int'(queue_count_q) + input_index) begin
+            queue_q[position] <= push_entry[input_index];
+          end
+        end
+      end
+    end
+  end
+
+  // Weight sets, held from arrival until the last bundle of the pair has read them
+  pair_weights_t [      WeightSets-1:0] weight_set_q;
+  weight_index_t                        weight_write_q;
+  weight_index_t                        weight_issue_q;
+  weight_index_t                        weight_free_q;
+  logic          [WeightCountWidth-1:0] weight_pending_q;
+  logic          [WeightCountWidth-1:0] weight_held_q;
+  logic                                 weight_push;
+  logic                                 weight_issue_done;
+
+  function automatic weight_index_t next_weight_index(weight_index_t index);
+    return index == weight_index_t'(WeightSets - 1) ? '0 : index + weight_index_t'(1);
+  endfunction
+
+  assign accum_fetch_weights_ready_o = weight_held_q < WeightCountWidth'(WeightSets);
+  assign weight_push = fetch_accum_weights_valid_i && accum_fetch_weights_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_write_q   <= '0;
+      weight_issue_q   <= '0;
+      weight_free_q    <= '0;
+      weight_pending_q <= '0;
+      weight_held_q    <= '0;
+    end else if (clear_i) begin
+      weight_write_q   <= '0;
+      weight_issue_q   <= '0;
+      weight_free_q    <= '0;
+      weight_pending_q <= '0;
+      weight_held_q    <= '0;
+    end else begin
+      if (weight_push) begin
+        weight_write_q <= next_weight_index(weight_write_q);
+      end
+      if (weight_issue_done) begin
+        weight_issue_q <= next_weight_index(weight_issue_q);
+      end
+      if (weight_free) begin
+        weight_free_q <= next_weight_index(weight_free_q);
+      end
+      weight_pending_q <= weight_pending_q + WeightCountWidth'(weight_push)
+                        - WeightCountWidth'(weight_issue_done);
+      weight_held_q <= weight_held_q + WeightCountWidth'(weight_push)
+                     - WeightCountWidth'(weight_free);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (weight_push) begin
+      weight_set_q[weight_write_q] <= fetch_accum_weights_i;
+    end
+  end
+
+  // Stage 0: bundle issue
+  logic                             beat_second_q;
+  col_vec_t                         head_col_valid;
+  col_vec_t      [  IssueWidth-1:0] head_active;
+  col_count_t    [  IssueWidth-1:0] head_count;
+  sub_bank_t     [  IssueWidth-1:0] head_sub_bank;
+  logic          [  IssueWidth-1:0] head_present;
+  logic          [  IssueWidth-1:0] take;
+  logic                             head_wide;
+  logic                             lane_collision;
+  logic                             issue;
+  accum_bundle_t                    s0_bundle;
+  logic          [PsumSubBanks-1:0] s0_way_valid;
+  row_t          [PsumSubBanks-1:0] s0_way_row;
+  col_vec_t      [PsumSubBanks-1:0] s0_way_cols;
+
+  assign head_col_valid = weight_set_q[weight_issue_q].col_valid;
+
+  always_comb begin
+    col_count_t cols_taken;
+    logic       banks_free;
+
+    lane_collision = 1'b0;
+    for (int position = 0; position < IssueWidth; position++) begin
+      head_present[position]  = QueueCountWidth'(position) < queue_count_q;
+      head_active[position]   = queue_q[position].cols & head_col_valid;
+      head_count[position]    = col_count_t'($countones(head_active[position]));
+      head_sub_bank[position] = queue_q[position].ordinal[SubBankWidth-1:0];
+
+      // Stall while the lane-mask store writes a row that this bundle may read
+      if (head_present[position] && queue_q[position].has_event && mask_write_valid_i
+          && mask_write_tile_slot_i == queue_q[position].tag.tile_slot
+          && mask_write_ordinal_i == queue_q[position].ordinal) begin
+        lane_collision = 1'b1;
+      end
+    end
+
+    issue = head_present[0] && weight_pending_q != '0 && !sweep_busy_i && !lane_collision;
+    head_wide = queue_q[0].has_event && head_count[0] > col_count_t'(MaxBundleCols);
+
+    // Greedy in queue order, never past a pair end
+    take = '0;
+    take[0] = issue;
+    cols_taken = head_count[0];
+    for (int position = 1; position < IssueWidth; position++) begin
+      banks_free = 1'b1;
+      for (int earlier = 0; earlier < position; earlier++) begin
+        if (queue_q[earlier].has_event && head_sub_bank[earlier] == head_sub_bank[position]) begin
+          banks_free = 1'b0;
+        end
+      end
+      if (take[position-1] && head_present[position] && !head_wide
+          && !queue_q[position-1].pair_end
+          && (!queue_q[position].has_event
+              || (banks_free && cols_taken + head_count[position]
+                  <= col_count_t'(MaxBundleCols)))) begin
+        take[position] = 1'b1;
+      end
+      cols_taken = cols_taken + head_count[position];
+    end
+  end
+
+  always_comb begin
+    int unsigned last_taken;
+    col_vec_t    beat_cols;
+
+    s0_way_valid = '0;
+    s0_way_row   = '0;
+    s0_way_cols  = '0;
+    last_taken   = 0;
+    beat_cols    = '0;
+
+    for (int position = 0; position < IssueWidth; position++) begin
+      if (take[position]) begin
+        last_taken = position;
+        beat_cols  = head_active[position];
+        if (position == 0 && head_wide) begin
+          beat_cols = beat_second_q ? beat_cols & ~lowest_cols(beat_cols) : lowest_cols(beat_cols);
+        end
+        if (queue_q[position].has_event && beat_cols != '0) begin
+          s0_way_valid[head_sub_bank[position]] = 1'b1;
+          s0_way_row[head_sub_bank[position]]   = row_t'(queue_q[position].ordinal >> SubBankWidth);
+          s0_way_cols[head_sub_bank[position]]  = beat_cols;
+        end
+      end
+    end
+
+    s0_bundle.valid     = issue;
+    s0_bundle.pair_end  = queue_q[last_taken].pair_end && !(head_wide && !beat_second_q);
+    s0_bundle.ctx_end   = queue_q[last_taken].tag.ctx_end;
+    s0_bundle.ctx_slot  = queue_q[0].tag.ctx_slot;
+    s0_bundle.tile_slot = queue_q[0].tag.tile_slot;
+
+    if (!issue || (head_wide && !beat_second_q)) begin
+      pop_count = '0;
+    end else begin
+      pop_count = '0;
+      for (int position = 0; position < IssueWidth; position++) begin
+        pop_count = pop_count + ($clog2(IssueWidth + 1))'(take[position]);
+      end
+    end
+  end
+
+  assign weight_issue_done = issue && s0_bundle.pair_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_second_q <= 1'b0;
+    end else if (clear_i) begin
+      beat_second_q <= 1'b0;
+    end else if (issue && head_wide) begin
+      beat_second_q <= !beat_second_q;
+    end
+  end
+
+  // Outputs
+  assign issue_lanes_bundle_o = s0_bundle;
+  assign issue_lanes_way_valid_o = s0_way_valid;
+  assign issue_lanes_way_row_o = s0_way_row;
+  assign issue_lanes_way_cols_o = s0_way_cols;
+  assign issue_lanes_weight_index_o = weight_issue_q;
+  assign issue_lanes_weights_o = weight_set_q[lanes_issue_weight_index_i].weights;
+
+endmodule
