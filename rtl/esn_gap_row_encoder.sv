@@ -1,7 +1,7 @@
 // Gap coder for one row bitmap of up to 16 channels (channel c at bit c * stride, stride 32, 64
-// or 128). We walk the bitmap in 64-bit chunks, skip empty ones and take up to eight spikes per
-// cycle, each becoming an EXT run plus a residual. Codewords are packed into 128-bit beats, which
-// wait in a FIFO with a per-row record of counts and beat total for the writer.
+// or 128). The spike finder hands over up to eight gaps per step, each becoming an EXT run plus a
+// residual. Codewords are packed into 128-bit beats, which wait in a FIFO with a per-row record
+// of counts and beat total for the writer.
 module esn_gap_row_encoder
   import esn_pkg::*;
 #(
@@ -33,18 +33,14 @@ module esn_gap_row_encoder
     output logic                                            encoder_idle_o
 );
 
-  localparam int unsigned ChunkIndexWidth = $clog2(NumChunks);
-  localparam int unsigned ChunkPosWidth = $clog2(ChunkBits);
-  localparam int unsigned BytesPerChunk = ChunkBits / 8;
   localparam int unsigned Slots = 8;
-  localparam int unsigned StepWidth = $clog2(ChunkBits / Slots);
   // A step carries at most eight spikes and eighteen EXT codewords (w = 3, gaps summing to 127)
   localparam int unsigned StepCodewords = 26;
   localparam int unsigned StepBits = 80;
   localparam int unsigned CodewordCountWidth = $clog2(StepCodewords + 1);
   localparam int unsigned TokenWidth = 5;
   localparam int unsigned GapWidth = CoordWidth;
-  localparam int unsigned ChannelWidth4 = $clog2(NumChannels);
+  localparam int unsigned ChannelIndexWidth = $clog2(NumChannels);
   localparam int unsigned RecordDepth = 4;
   localparam int unsigned AccumBits = StepBits + BeatWidth;
   localparam int unsigned FillWidth = $clog2(AccumBits);
@@ -52,25 +48,7 @@ module esn_gap_row_encoder
 
   typedef struct packed {
     logic valid;
-    logic [2:0] byte_index;
-    logic [2:0] rank_in_byte;
-  } rank_slot_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [ChannelWidth4-1:0] channel;
-    coord_t col;
-  } place_slot_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [ChannelWidth4-1:0] channel;
-    logic [GapWidth-1:0] gap;
-  } gap_slot_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [ChannelWidth4-1:0] channel;
+    logic [ChannelIndexWidth-1:0] channel;
     logic [TokenWidth-1:0] codewords;
     logic [MaxCodeWidth-1:0] residual;
   } token_slot_t;
@@ -87,21 +65,6 @@ module esn_gap_row_encoder
     counts_t counts;
     logic [PacketLenWidth-1:0] data_beats;
   } record_t;
-
-  // Position of the rank-th set bit of a byte
-  function automatic logic [2:0] select_bit(logic [7:0] bits, logic [2:0] rank);
-    logic [3:0] seen;
-    select_bit = '0;
-    seen = '0;
-    for (int bit_index = 0; bit_index < 8; bit_index++) begin
-      if (bits[bit_index]) begin
-        if (seen == {1'b0, rank}) begin
-          select_bit = 3'(bit_index);
-        end
-        seen = seen + 1'b1;
-      end
-    end
-  endfunction
 
   // EXT count of a gap below 128, a multiply by a rounded reciprocal of 2^w - 1
   function automatic logic [TokenWidth-1:0] ext_count(logic [GapWidth-1:0] gap,
@@ -129,272 +92,43 @@ module esn_gap_row_encoder
     endcase
   endfunction
 
-  logic idle_walk;
   logic [InflightWidth-1:0] inflight_items;
   logic [InflightWidth-1:0] inflight_row_ends;
   logic [$clog2(BeatDepth+1)-1:0] beat_count;
   logic [$clog2(RecordDepth+1)-1:0] record_count;
 
-  // Chunk walk
-  logic [ChunkIndexWidth:0] walk_cursor_q;
-  logic [NumChunks-1:0] walk_remaining;
-  logic walk_found;
-  logic [ChunkIndexWidth-1:0] walk_next;
-  logic walk_fire;
-  logic fetch_free;
+  // Spike finder
+  logic gap_valid;
+  logic gap_row_end;
+  logic [Slots-1:0] gap_slot_valid;
+  logic [Slots-1:0][ChannelIndexWidth-1:0] gap_channel;
+  logic [Slots-1:0][GapWidth-1:0] gap_value;
+  logic finder_idle;
 
-  always_comb begin
-    walk_remaining = bitmap_encoder_chunks_i & ~((NumChunks'(1) << walk_cursor_q) - 1'b1);
-    if (walk_cursor_q[ChunkIndexWidth]) begin
-      walk_remaining = '0;
-    end
-    walk_found = 1'b0;
-    walk_next  = '0;
-    for (int chunk = NumChunks - 1; chunk >= 0; chunk--) begin
-      if (walk_remaining[chunk]) begin
-        walk_found = 1'b1;
-        walk_next  = ChunkIndexWidth'(chunk);
-      end
-    end
-  end
-
-  assign walk_fire = bitmap_encoder_valid_i && fetch_free;
-  assign encoder_bitmap_release_o = walk_fire && !walk_found;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_cursor_q <= '0;
-    end else if (core_all_clear_i) begin
-      walk_cursor_q <= '0;
-    end else if (walk_fire) begin
-      walk_cursor_q <= walk_found ? {1'b0, walk_next} + 1'b1 : '0;
-    end
-  end
-
-  // Chunk fetch
-  logic fetch_valid_q;
-  logic fetch_row_end_q;
-  logic [ChunkBits-1:0] fetch_chunk_q;
-  logic [ChunkIndexWidth-1:0] fetch_index_q;
-  logic fetch_advance;
-  logic walk_row_end;
-
-  assign walk_row_end = !walk_found;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_valid_q <= 1'b0;
-    end else if (core_all_clear_i) begin
-      fetch_valid_q <= 1'b0;
-    end else if (walk_fire) begin
-      fetch_valid_q <= 1'b1;
-    end else if (fetch_advance) begin
-      fetch_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (walk_fire) begin
-      fetch_row_end_q <= walk_row_end;
-      fetch_index_q   <= walk_next;
-      fetch_chunk_q   <= walk_row_end ? '0 : bitmap_encoder_bits_i[walk_next*ChunkBits+:ChunkBits];
-    end
-  end
-
-  // Byte counts of the fetched chunk
-  logic [BytesPerChunk:1][ChunkPosWidth:0] fetch_prefix;
-  always_comb begin
-    logic [ChunkPosWidth:0] running;
-    running = '0;
-    for (int byte_index = 0; byte_index < BytesPerChunk; byte_index++) begin
-      running += (ChunkPosWidth + 1)'($countones(fetch_chunk_q[byte_index*8+:8]));
-      fetch_prefix[byte_index+1] = running;
-    end
-  end
-
-  // Step sequencer
-  logic step_valid_q;
-  logic step_row_end_q;
-  logic [ChunkBits-1:0] step_chunk_q;
-  logic [ChunkIndexWidth-1:0] step_index_q;
-  logic [BytesPerChunk:1][ChunkPosWidth:0] step_prefix_q;
-  logic [StepWidth-1:0] step_count_q;
-  logic step_issue;
-  logic step_last;
-  logic step_credit;
-
-  assign step_last = step_row_end_q ||
-      ({1'b0, step_count_q, 3'b111} >= step_prefix_q[BytesPerChunk] - 1'b1);
-  assign step_credit = (32'(beat_count) + 32'(inflight_items) < BeatDepth) &&
-      (!step_row_end_q || 32'(record_count) + 32'(inflight_row_ends) < RecordDepth);
-  assign step_issue = step_valid_q && step_credit;
-  assign fetch_advance = fetch_valid_q && (!step_valid_q || (step_issue && step_last));
-  assign fetch_free = !fetch_valid_q || fetch_advance;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_valid_q <= 1'b0;
-      step_count_q <= '0;
-    end else if (core_all_clear_i) begin
-      step_valid_q <= 1'b0;
-      step_count_q <= '0;
-    end else begin
-      if (fetch_advance) begin
-        step_valid_q <= 1'b1;
-        step_count_q <= '0;
-      end else if (step_issue) begin
-        step_valid_q <= !step_last;
-        step_count_q <= step_count_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fetch_advance) begin
-      step_row_end_q <= fetch_row_end_q;
-      step_chunk_q   <= fetch_chunk_q;
-      step_index_q   <= fetch_index_q;
-      step_prefix_q  <= fetch_prefix;
-    end
-  end
-
-  // Slot ranks: slot k of step s takes the spike of rank 8s + k
-  logic rank_valid_q;
-  logic rank_row_end_q;
-  logic [ChunkBits-1:0] rank_chunk_q;
-  logic [ChunkIndexWidth-1:0] rank_index_q;
-  rank_slot_t [Slots-1:0] rank_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rank_valid_q <= 1'b0;
-    end else if (core_all_clear_i) begin
-      rank_valid_q <= 1'b0;
-    end else begin
-      rank_valid_q <= step_issue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (step_issue) begin
-      rank_row_end_q <= step_row_end_q;
-      rank_chunk_q   <= step_chunk_q;
-      rank_index_q   <= step_index_q;
-      for (int slot = 0; slot < Slots; slot++) begin
-        logic [ChunkPosWidth-1:0] rank;
-        logic [2:0] byte_index;
-        logic [ChunkPosWidth-1:0] below;
-        rank = {step_count_q, 3'(slot)};
-        byte_index = '0;
-        for (int prefix = 1; prefix < BytesPerChunk; prefix++) begin
-          if (step_prefix_q[prefix] <= {1'b0, rank}) begin
-            byte_index = 3'(prefix);
-          end
-        end
-        below = (byte_index == '0) ? '0 : step_prefix_q[byte_index][ChunkPosWidth-1:0];
-        rank_slot_q[slot].valid <= !step_row_end_q && ({1'b0, rank} < step_prefix_q[BytesPerChunk]);
-        rank_slot_q[slot].byte_index <= byte_index;
-        rank_slot_q[slot].rank_in_byte <= 3'(rank - below);
-      end
-    end
-  end
-
-  // Spike positions
-  logic place_valid_q;
-  logic place_row_end_q;
-  place_slot_t [Slots-1:0] place_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      place_valid_q <= 1'b0;
-    end else if (core_all_clear_i) begin
-      place_valid_q <= 1'b0;
-    end else begin
-      place_valid_q <= rank_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rank_valid_q) begin
-      place_row_end_q <= rank_row_end_q;
-      for (int slot = 0; slot < Slots; slot++) begin
-        logic [ChunkIndexWidth+ChunkPosWidth-1:0] position;
-        position = {
-          rank_index_q,
-          rank_slot_q[slot].byte_index,
-          select_bit(
-            rank_chunk_q[rank_slot_q[slot].byte_index*8+:8], rank_slot_q[slot].rank_in_byte
-          )
-        };
-        place_slot_q[slot].valid <= rank_slot_q[slot].valid;
-        place_slot_q[slot].channel <= ChannelWidth4'(position >> stride_log2_i);
-        place_slot_q[slot].col <= coord_t'(position & ((11'(1) << stride_log2_i) - 1'b1));
-      end
-    end
-  end
-
-  // Gaps, with the last spike carried across steps of a row
-  logic gap_valid_q;
-  logic gap_row_end_q;
-  gap_slot_t [Slots-1:0] gap_slot_q;
-  logic carry_valid_q;
-  logic [ChannelWidth4-1:0] carry_channel_q;
-  logic [CoordWidth:0] carry_next_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gap_valid_q <= 1'b0;
-      carry_valid_q <= 1'b0;
-      carry_channel_q <= '0;
-      carry_next_q <= '0;
-    end else if (core_all_clear_i) begin
-      gap_valid_q <= 1'b0;
-      carry_valid_q <= 1'b0;
-      carry_channel_q <= '0;
-      carry_next_q <= '0;
-    end else begin
-      gap_valid_q <= place_valid_q;
-      if (place_valid_q) begin
-        if (place_row_end_q) begin
-          carry_valid_q <= 1'b0;
-        end
-        for (int slot = 0; slot < Slots; slot++) begin
-          if (place_slot_q[slot].valid) begin
-            carry_valid_q <= 1'b1;
-            carry_channel_q <= place_slot_q[slot].channel;
-            carry_next_q <= {1'b0, place_slot_q[slot].col} + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (place_valid_q) begin
-      gap_row_end_q <= place_row_end_q;
-      for (int slot = 0; slot < Slots; slot++) begin
-        logic previous_valid;
-        logic [ChannelWidth4-1:0] previous_channel;
-        logic [CoordWidth:0] previous_next;
-        if (slot == 0) begin
-          previous_valid = carry_valid_q;
-          previous_channel = carry_channel_q;
-          previous_next = carry_next_q;
-        end else begin
-          previous_valid = place_slot_q[slot-1].valid;
-          previous_channel = place_slot_q[slot-1].channel;
-          previous_next = {1'b0, place_slot_q[slot-1].col} + 1'b1;
-        end
-        gap_slot_q[slot].valid   <= place_slot_q[slot].valid;
-        gap_slot_q[slot].channel <= place_slot_q[slot].channel;
-        if (previous_valid && previous_channel == place_slot_q[slot].channel) begin
-          gap_slot_q[slot].gap <= GapWidth'({1'b0, place_slot_q[slot].col} - previous_next);
-        end else begin
-          gap_slot_q[slot].gap <= place_slot_q[slot].col;
-        end
-      end
-    end
-  end
+  esn_gap_spike_finder #(
+      .NumChannels(NumChannels),
+      .BeatDepth  (BeatDepth),
+      .RecordDepth(RecordDepth)
+  ) u_finder (
+      .clk_i                           (clk_i),
+      .rst_ni                          (rst_ni),
+      .core_all_clear_i                (core_all_clear_i),
+      .stride_log2_i                   (stride_log2_i),
+      .bitmap_encoder_valid_i          (bitmap_encoder_valid_i),
+      .bitmap_encoder_bits_i           (bitmap_encoder_bits_i),
+      .bitmap_encoder_chunks_i         (bitmap_encoder_chunks_i),
+      .encoder_bitmap_release_o        (encoder_bitmap_release_o),
+      .coder_finder_beat_count_i       (beat_count),
+      .coder_finder_record_count_i     (record_count),
+      .coder_finder_inflight_items_i   (inflight_items),
+      .coder_finder_inflight_row_ends_i(inflight_row_ends),
+      .finder_coder_valid_o            (gap_valid),
+      .finder_coder_row_end_o          (gap_row_end),
+      .finder_coder_slot_valid_o       (gap_slot_valid),
+      .finder_coder_channel_o          (gap_channel),
+      .finder_coder_gap_o              (gap_value),
+      .finder_idle_o                   (finder_idle)
+  );
 
   // Tokens: EXT run and residual of each gap
   logic token_valid_q;
@@ -407,23 +141,23 @@ module esn_gap_row_encoder
     end else if (core_all_clear_i) begin
       token_valid_q <= 1'b0;
     end else begin
-      token_valid_q <= gap_valid_q;
+      token_valid_q <= gap_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (gap_valid_q) begin
-      token_row_end_q <= gap_row_end_q;
+    if (gap_valid) begin
+      token_row_end_q <= gap_row_end;
       for (int slot = 0; slot < Slots; slot++) begin
         logic [TokenWidth-1:0] ext;
         logic [GapWidth+MaxCodeWidth-1:0] covered;
-        ext = ext_count(gap_slot_q[slot].gap, code_width_i);
+        ext = ext_count(gap_value[slot], code_width_i);
         covered = ((GapWidth + MaxCodeWidth)'(ext) << code_width_i) - (GapWidth + MaxCodeWidth)'(ext);
-        token_slot_q[slot].valid <= gap_slot_q[slot].valid;
-        token_slot_q[slot].channel <= gap_slot_q[slot].channel;
+        token_slot_q[slot].valid <= gap_slot_valid[slot];
+        token_slot_q[slot].channel <= gap_channel[slot];
         token_slot_q[slot].codewords <= ext + 1'b1;
         token_slot_q[slot].residual <= MaxCodeWidth'(
-            (GapWidth + MaxCodeWidth)'(gap_slot_q[slot].gap) - covered);
+            (GapWidth + MaxCodeWidth)'(gap_value[slot]) - covered);
       end
     end
   end
@@ -485,7 +219,7 @@ module esn_gap_row_encoder
       for (int channel = 0; channel < NumChannels; channel++) begin
         logic [Slots-1:0][CodewordCountWidth-1:0] matched;
         for (int slot = 0; slot < Slots; slot++) begin
-          matched[slot] = (token_slot_q[slot].channel == ChannelWidth4'(channel)) ?
+          matched[slot] = (token_slot_q[slot].channel == ChannelIndexWidth'(channel)) ?
               token_codewords[slot] : '0;
         end
         layout_step_counts_q[channel] <= tree_sum(matched);
@@ -664,21 +398,16 @@ module esn_gap_row_encoder
   assign encoder_writer_counts_o = record_head.counts;
   assign encoder_writer_data_beats_o = record_head.data_beats;
 
-  // Items in flight behind the step sequencer
+  // Steps in flight in the coder
   always_comb begin
-    inflight_items = InflightWidth'(rank_valid_q) + InflightWidth'(place_valid_q) +
-        InflightWidth'(gap_valid_q) + InflightWidth'(token_valid_q) +
-        InflightWidth'(layout_valid_q) + InflightWidth'(word_valid_q);
-    inflight_row_ends = InflightWidth'(rank_valid_q && rank_row_end_q) +
-        InflightWidth'(place_valid_q && place_row_end_q) +
-        InflightWidth'(gap_valid_q && gap_row_end_q) +
-        InflightWidth'(token_valid_q && token_row_end_q) +
+    inflight_items = InflightWidth'(token_valid_q) + InflightWidth'(layout_valid_q) +
+        InflightWidth'(word_valid_q);
+    inflight_row_ends = InflightWidth'(token_valid_q && token_row_end_q) +
         InflightWidth'(layout_valid_q && layout_row_end_q) +
         InflightWidth'(word_valid_q && word_row_end_q);
   end
 
-  assign idle_walk = !fetch_valid_q && !step_valid_q;
-  assign encoder_idle_o = idle_walk && (inflight_items == '0) && (beat_count == '0) &&
+  assign encoder_idle_o = finder_idle && (inflight_items == '0) && (beat_count == '0) &&
       (record_count == '0);
 
 endmodule

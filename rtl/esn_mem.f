@@ -31,6 +31,7 @@ rtl/esn_accum.sv
 rtl/esn_spu.sv
 rtl/esn_commit.sv
 rtl/esn_neuron.sv
+rtl/esn_gap_spike_finder.sv
 rtl/esn_gap_row_encoder.sv
 rtl/esn_gap_writer.sv
 rtl/esn_gap_encoder.sv

@@ -1,6 +1,7 @@
 rtl/esn_pkg.sv
 rtl/esn_fifo.sv
 rtl/checkers/esn_gap_encoder_chk.sv
+rtl/esn_gap_spike_finder.sv
 rtl/esn_gap_row_encoder.sv
 rtl/esn_gap_writer.sv
 rtl/esn_gap_encoder.sv
