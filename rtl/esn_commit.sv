@@ -212,7 +212,14 @@ module esn_commit
       spu_read_q.item  <= lookup_item_q;
       spu_read_q.entry <= lookup_item_q.row_valid ? entry_t'(entry_rdata) : '0;
     end
-    wait_read_q <= {wait_read_q[PsumReadLatency-2:0], spu_read_q};
+    if (spu_valid_q) begin
+      wait_read_q[0] <= spu_read_q;
+    end
+    for (int stage = 1; stage < PsumReadLatency; stage++) begin
+      if (wait_valid_q[stage-1]) begin
+        wait_read_q[stage] <= wait_read_q[stage-1];
+      end
+    end
     if (wait_valid_q[PsumReadLatency-1]) begin
       reduce_read_q <= wait_read_q[PsumReadLatency-1];
       reduce_psum_q <= spu_group_commit_psum_i;
