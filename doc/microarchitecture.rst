@@ -26,10 +26,14 @@ Hierarchy
            esn_launch              8-way aligned merge, three events per cycle
            esn_im2col x3           output column and validity
            esn_mask_filter         mask index lookup, entry ordinal
-           esn_accum               bundles, adder trees, psum banks
+           esn_accum               lane-mask store
+             esn_accum_issue       event queue, weight sets, bundles
+             esn_accum_lanes       adder trees, read-modify-write, psum banks
          esn_commit                ordered reduction of both SPUs
          esn_neuron                LIF update, membranes, spike counts
          esn_gap_encoder           output packets and directory
+           esn_gap_row_encoder     codewords, beat packing
+             esn_gap_spike_finder  chunk walk, spike ranks, gaps
      esn_binner                    (esn_sensor only)
 
 Every RAM sits behind ``esn_ram_1p`` (one port) or ``esn_ram_1r1w`` (one read
@@ -60,6 +64,10 @@ An offer on a valid and ready handshake between units therefore ends at a
 clear as it would at a reset. A unit may drop valid in the cycle after the
 clear even though the offer was not taken, and the bound checkers do not
 require such an offer to be held across the clear cycle.
+
+Control flops (valid bits, pointers, counters, states) take the reset and the
+clear. Data registers have neither, and each loads only in a cycle in which
+its stage holds valid data.
 
 Work decomposition
 ------------------
@@ -206,6 +214,13 @@ is neither read nor written. The read-modify-write forwards results still in
 flight, and it does not read an address that a write of the same cycle
 updates (the forwarded value is used instead).
 
+The issue stage (``esn_accum_issue``) holds the event queue and up to three
+weight sets, and builds each bundle. The lanes (``esn_accum_lanes``) take a
+bundle one cycle later with its lane masks, read the psums, add the weights in
+one stage and accumulate in the next, then write. The weight set of a pair is
+read by the adder trees two cycles after its last bundle was issued, and only
+then is it released to the issue stage.
+
 At ``pair_end`` the accumulator moves to the next weight set. When a pair
 with ``ctx_end`` has left the pipeline and every write of that context has
 landed, it pulses ``done`` with the context slot.
@@ -245,6 +260,20 @@ row whose ordinal is still between read and write in the pipeline is held.
 At the tile's first timestep the old membrane is taken as zero without a
 read. At the last timestep it writes the final membranes when asked, and it
 counts spikes per lane for the class counts, written at the end of the pass.
+
+The membrane address needs no multiply in the row pipeline. The group's first
+block address, ``membrane_base + g * membrane_ob_stride``, is registered while
+the unit is idle, since the configuration changes only between layers. The
+first row after a pass end (or after reset or a clear) takes that address
+when its pass is 0 and otherwise adds ``4 * membrane_ob_stride`` to the
+running block address. The charge stage then adds only the ordinal offset.
+
+The row encoder works in two parts. The spike finder walks the row bitmap in
+64-bit chunks, takes up to eight spikes per step in rank order and computes
+each spike's gap to the previous spike of its channel. The coder turns gaps
+into EXT runs and residuals, lays out and packs the codewords into beats, and
+keeps the beat FIFO and the row records for the writer. A step starts only
+when the coder has room for every step in flight.
 
 The encoder collects each output row of the tile as a 16-channel bitmap and
 writes one packet per row, empty rows included, into region ``(t, ob)``,

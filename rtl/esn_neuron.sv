@@ -135,7 +135,7 @@ module esn_neuron
   membrane_t [NumLanes-1:0] fire_value_q;
   lane_mask_t fire_spikes_q;
 
-  addr_t scale_ob_offset_q;
+  addr_t scale_block_addr_q;
   addr_t scale_ordinal_offset_q;
   addr_t charge_addr_q;
   addr_t fire_addr_q;
@@ -235,7 +235,14 @@ module esn_neuron
   end
 
   always_ff @(posedge clk_i) begin
-    stage_tag_q <= {stage_tag_q[Stages-2:0], accept_tag};
+    if (accept) begin
+      stage_tag_q[0] <= accept_tag;
+    end
+    for (int stage = 1; stage < Stages; stage++) begin
+      if (stage_valid_q[stage-1]) begin
+        stage_tag_q[stage] <= stage_tag_q[stage-1];
+      end
+    end
   end
 
   // Read stage: saturate the current while the membrane is read
@@ -244,6 +251,43 @@ module esn_neuron
       for (int lane = 0; lane < NumLanes; lane++) begin
         read_current_q[lane] <= sat16(commit_neuron_row_i.current[lane]);
       end
+    end
+  end
+
+  // Output block address, stepped by four blocks at the start of every pass after the first.
+  // The layer configuration changes only between layers while the unit is idle, and the first
+  // row of a layer comes many cycles later, so the group's first block is taken while idle.
+  addr_t group_base_q;
+  addr_t block_addr_q;
+  addr_t block_addr;
+  logic  pass_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (neuron_idle_o) begin
+      group_base_q <= seq_all_cfg_i.membrane_base +
+          (((GroupIndex & 1) != 0) ? seq_all_cfg_i.membrane_ob_stride : '0) +
+          (((GroupIndex & 2) != 0) ? {seq_all_cfg_i.membrane_ob_stride[AddrWidth-2:0], 1'b0} : '0);
+    end
+  end
+
+  always_comb begin
+    block_addr = block_addr_q;
+    if (pass_start_q) begin
+      block_addr = (stage_tag_q[0].ob[BlockWidth-1:2] == '0) ? group_base_q :
+          block_addr_q + {seq_all_cfg_i.membrane_ob_stride[AddrWidth-3:0], 2'b0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_start_q <= 1'b1;
+      block_addr_q <= '0;
+    end else if (core_all_clear_i) begin
+      pass_start_q <= 1'b1;
+      block_addr_q <= '0;
+    end else if (stage_valid_q[0]) begin
+      pass_start_q <= stage_tag_q[0].pass_end;
+      block_addr_q <= block_addr;
     end
   end
 
@@ -258,7 +302,7 @@ module esn_neuron
         scale_leaked_q[lane] <= product[MembraneWidth+7:8];
       end
       scale_current_q <= read_current_q;
-      scale_ob_offset_q <= addr_t'(stage_tag_q[0].ob) * seq_all_cfg_i.membrane_ob_stride;
+      scale_block_addr_q <= block_addr;
       scale_ordinal_offset_q <= addr_t'({
         (GlobalOrdinalWidth + 1)'(stage_tag_q[0].ordinal_base) +
             (GlobalOrdinalWidth + 1)'(stage_tag_q[0].row.ordinal),
@@ -273,7 +317,7 @@ module esn_neuron
       for (int lane = 0; lane < NumLanes; lane++) begin
         charge_value_q[lane] <= sat_add16(scale_leaked_q[lane], scale_current_q[lane]);
       end
-      charge_addr_q <= seq_all_cfg_i.membrane_base + scale_ob_offset_q + scale_ordinal_offset_q;
+      charge_addr_q <= scale_block_addr_q + scale_ordinal_offset_q;
     end
   end
 
