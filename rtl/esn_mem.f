@@ -30,10 +30,13 @@ rtl/esn_launch.sv
 rtl/esn_im2col.sv
 rtl/esn_mask_filter.sv
 rtl/esn_psum_bank.sv
+rtl/esn_accum_issue.sv
+rtl/esn_accum_lanes.sv
 rtl/esn_accum.sv
 rtl/esn_spu.sv
 rtl/esn_commit.sv
 rtl/esn_neuron.sv
+rtl/esn_gap_spike_finder.sv
 rtl/esn_gap_row_encoder.sv
 rtl/esn_gap_writer.sv
 rtl/esn_gap_encoder.sv

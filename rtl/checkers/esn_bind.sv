@@ -69,31 +69,27 @@ module esn_bind;
       .filter_accum_tag_i(filter_accum_tag_i),
       .fetch_accum_weights_valid_i(fetch_accum_weights_valid_i),
       .accum_fetch_weights_ready_o(accum_fetch_weights_ready_o),
-      .fetch_accum_weights_i(fetch_accum_weights_i),
-      .group_accum_commit_valid_i(group_accum_commit_valid_i),
-      .commit_ctx_slot(group_accum_commit_i.ctx_slot),
-      .sweep_busy(sweep_busy),
-      .issue(issue),
-      .queue_count_q(queue_count_q),
-      .push_count(push_count),
-      .s1_tile_slot(s1_bundle_q.tile_slot),
-      .s1_way_valid(s1_way_valid_q),
-      .s1_way_row(s1_way_row_q),
-      .psum_read_enable(psum_read_enable),
-      .s4_tile_slot(s4_bundle_q.tile_slot),
-      .s4_way_valid(s4_way_valid_q),
-      .s4_way_row(s4_way_row_q),
-      .psum_write_enable(psum_write_enable),
-      .stage_valid({
-        s4_bundle_q.valid, s3_bundle_q.valid, s2_bundle_q.valid, s1_bundle_q.valid, issue
-      }),
-      .stage_ctx_slot({
-        s4_bundle_q.ctx_slot,
-        s3_bundle_q.ctx_slot,
-        s2_bundle_q.ctx_slot,
-        s1_bundle_q.ctx_slot,
-        queue_q[0].tag.ctx_slot
-      })
+      .fetch_accum_weights_i      (fetch_accum_weights_i),
+      .group_accum_commit_valid_i (group_accum_commit_valid_i),
+      .commit_ctx_slot            (group_accum_commit_i.ctx_slot),
+      .sweep_busy                 (sweep_busy),
+      .issue                      (u_issue.issue),
+      .queue_count_q              (u_issue.queue_count_q),
+      .push_count                 (u_issue.push_count),
+      .s1_tile_slot               (u_lanes.s1_bundle_q.tile_slot),
+      .s1_way_valid               (u_lanes.s1_way_valid_q),
+      .s1_way_row                 (u_lanes.s1_way_row_q),
+      .psum_read_enable           (u_lanes.psum_read_enable),
+      .s4_tile_slot               (u_lanes.s4_bundle_q.tile_slot),
+      .s4_way_valid               (u_lanes.s4_way_valid_q),
+      .s4_way_row                 (u_lanes.s4_way_row_q),
+      .psum_write_enable          (u_lanes.psum_write_enable),
+      .stage_valid                ({u_lanes.s4_bundle_q.valid, u_lanes.s3_bundle_q.valid,
+                                    u_lanes.s2_bundle_q.valid, u_lanes.s1_bundle_q.valid,
+                                    u_issue.issue}),
+      .stage_ctx_slot             ({u_lanes.s4_bundle_q.ctx_slot, u_lanes.s3_bundle_q.ctx_slot,
+                                    u_lanes.s2_bundle_q.ctx_slot, u_lanes.s1_bundle_q.ctx_slot,
+                                    u_issue.queue_q[0].tag.ctx_slot})
   );
 
   bind esn_sched esn_sched_chk u_sched_chk (
