@@ -484,8 +484,18 @@ returns that latched value until the next read of its ``LO`` word. Neither a
 ``START`` nor the count itself changes a latched ``HI`` word, which reads zero
 until its ``LO`` word has been read after reset.
 
-An SPU is busy in a cycle when it holds an unfinished kernel pair. ``EVENTS``
-and ``ADDS`` are exact and follow from the processing order.
+``EVENTS`` and ``ADDS`` are exact and follow from the processing order.
+Of the cycles with ``BUSY`` high, ``SPU_BUSY`` of an SPU counts those in
+which either of these holds:
+
+* its fetch unit has a kernel pair of the current window item still to
+  start, that is, it waits for the pair's weight block or reads it;
+* a pair that the fetch unit has handed to the launch, the null pair that
+  closes a context included, has not yet left the launch with its pair end.
+
+An SPU that waits for a window item, for the masks of the item's tile or
+for the first pair of its next item is therefore idle. ``SPU_BUSY`` depends
+on scheduling and is not checked against a model.
 
 A *pair* is one weight block ``(ob, ib, pp = ky * k + kx)`` run over one
 tile at one timestep, for every block ``ob`` that has at least one mask entry

@@ -78,6 +78,21 @@ An item carries three flags. ``last_ib`` marks the context's last item.
 ``release_ib`` marks the last item of its ``ib`` in the batch.
 ``release_all`` marks the last item of the pass.
 
+Tile masks
+~~~~~~~~~~
+
+The issuer requests a tile's masks once the tile slot is free and then
+allocates the tile's first batch and sends its window loads at once, so the
+windows load while the masks do. The mask loader keeps up to 64 beats per
+group in flight (a whole tile of 256 entries), in requests of up to 16 beats.
+Each SPU counts the mask entries that reach its group for each tile slot
+since the slot's tile start, and starts the pairs of an item only when that
+count equals the group's entry count of the item's tile. The mask filter and
+the accumulator have stored an entry two cycles after it arrives, while the
+first event of an item needs more than twenty cycles to reach them, so no
+event can meet a missing entry. The issuer reports the layer issued only after the
+last mask load has finished.
+
 Pairs and the W-Buffer
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -18,6 +18,10 @@ module esn_fetch_pair
     input  logic                            sbuf_fetch_item_valid_i,
     input  window_item_t                    sbuf_fetch_item_i,
     output logic                            fetch_sbuf_item_ack_o,
+    input  logic                            mbuf_fetch_tile_start_i,
+    input  logic                            mbuf_fetch_tile_slot_i,
+    input  logic                            mbuf_fetch_entry_valid_i,
+    input  logic                            mbuf_fetch_entry_slot_i,
     input  logic                            wfetch_fetch_write_valid_i,
     input  wbuf_write_t                     wfetch_fetch_write_i,
     output logic          [ WbufBlocks-1:0] fetch_wfetch_slot_free_o,
@@ -57,6 +61,9 @@ module esn_fetch_pair
   logic [CoordWidth-1:0] window_row_first_q;
   logic group_exists_q;
   logic group_active_q;
+  logic [EntryCountWidth-1:0] group_entries_q;
+  logic [NumTileSlots-1:0][EntryCountWidth-1:0] mask_count_q;
+  logic mask_wait;
   logic [10:0] ib_base_q;
   logic [KernelPosWidth-1:0] pp_q;
   logic [KernelWidth-1:0] kernel_row_q;
@@ -136,6 +143,7 @@ module esn_fetch_pair
       window_row_first_q <= '0;
       group_exists_q <= 1'b0;
       group_active_q <= 1'b0;
+      group_entries_q <= '0;
       ib_base_q <= '0;
       pp_q <= '0;
       kernel_row_q <= '0;
@@ -152,6 +160,7 @@ module esn_fetch_pair
       window_row_first_q <= '0;
       group_exists_q <= 1'b0;
       group_active_q <= 1'b0;
+      group_entries_q <= '0;
       ib_base_q <= '0;
       pp_q <= '0;
       kernel_row_q <= '0;
@@ -174,6 +183,8 @@ module esn_fetch_pair
             group_active_q <=
                 sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_exists[GroupIndex] &&
                 sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_entries[GroupIndex] != '0;
+            group_entries_q <=
+                sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_entries[GroupIndex];
             ib_base_q <= 11'(sbuf_fetch_item_i.ib) * 11'(cfg.kernel_positions);
             pair_state_q <= PairSetup;
           end
@@ -184,7 +195,11 @@ module esn_fetch_pair
           kernel_row_q <= '0;
           kernel_col_q <= KernelWidth'(ib_base_q[0] ^ SpuParity[0]);
           slot_q <= WbufSlotWidth'((ib_base_q + 11'(ib_base_q[0] ^ SpuParity[0])) >> 1);
-          pair_state_q <= group_active_q ? PairWait : PairFinish;
+          if (!group_active_q) begin
+            pair_state_q <= PairFinish;
+          end else if (!mask_wait) begin
+            pair_state_q <= PairWait;
+          end
         end
         PairWait: begin
           if (pp_q >= cfg.kernel_positions) begin
@@ -232,6 +247,28 @@ module esn_fetch_pair
   end
 
   assign fetch_sbuf_item_ack_o = ack_q;
+
+  // Tile masks. Window loads overlap the mask load of their tile, so an item starts its pairs
+  // only once every mask entry of its tile has reached this group. The filter and the
+  // accumulator have stored an entry two cycles after it arrives, long before the item's first
+  // event can reach them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_count_q <= '0;
+    end else if (clear) begin
+      mask_count_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NumTileSlots; slot++) begin
+        if (mbuf_fetch_tile_start_i && mbuf_fetch_tile_slot_i == slot[0]) begin
+          mask_count_q[slot] <= '0;
+        end else if (mbuf_fetch_entry_valid_i && mbuf_fetch_entry_slot_i == slot[0]) begin
+          mask_count_q[slot] <= mask_count_q[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign mask_wait = mask_count_q[tile_slot_q] != group_entries_q;
 
   // W-Buffer read returns
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,6 +1,6 @@
 // Tile mask loader. For each load we read every group's mask entries of the tile through the
 // DMA and hand them to the groups in ordinal order, one entry per group per cycle. Each group
-// owns a 16-beat slice of a shared beat RAM, and reads are requested in chunks only when the
+// owns a 64-beat slice of a shared beat RAM, and reads are requested in chunks only when the
 // slice has room for every beat of the chunk. Beats return in request order, so a small FIFO of
 // group numbers steers them to their slices.
 module esn_mbuf
@@ -30,10 +30,10 @@ module esn_mbuf
 
   localparam int unsigned EntriesPerBeat = BeatWidth / 32;
   localparam int unsigned SlotWidth = $clog2(EntriesPerBeat);
-  localparam int unsigned RingBeats = 16;
+  localparam int unsigned RingBeats = 64;
   localparam int unsigned RingWidth = $clog2(RingBeats);
   localparam int unsigned RingCountWidth = $clog2(RingBeats + 1);
-  localparam int unsigned ChunkBeats = 8;
+  localparam int unsigned ChunkBeats = 16;
   localparam int unsigned GroupWidth = $clog2(NumGroups);
   localparam int unsigned BeatCountWidth = $clog2(MaxTileEntries / EntriesPerBeat + 2);
   localparam int unsigned ReturnDepth = 16;

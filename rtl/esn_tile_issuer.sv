@@ -1,5 +1,6 @@
 // Issue side of the sequencer. It takes one tile at a time from the tiler,
-// waits for the tile slot, loads the tile's masks and then walks its batches.
+// waits for the tile slot, requests the tile's masks and walks its batches
+// while they load.
 // Each batch allocates its contexts first and then sends one window load per
 // input block and context, preceded by the weight commands of a streamed
 // layer.
@@ -85,7 +86,7 @@ module esn_tile_issuer
   logic [NumGroups-1:0] wcmd_onehot;
   logic [GroupWidth-1:0] wcmd_group;
   logic wcmd_fire;
-  logic mask_done_seen_q;
+  logic mask_pending_q;
   logic mask_fire;
   logic alloc_fire;
   logic load_fire;
@@ -173,7 +174,9 @@ module esn_tile_issuer
   assign issuer_sbuf_load_o.window_rows = cur_window_rows_q;
   assign load_fire = issuer_sbuf_load_valid_o && sbuf_issuer_load_ready_i;
 
-  assign batch_start = ((iss_state_q == IssMaskDone) && (mask_done_seen_q || mbuf_issuer_load_done_i))
+  // Window loads go out while the tile's masks still load. The SPUs hold each item until its
+  // tile's mask entries are in.
+  assign batch_start = (iss_state_q == IssMaskDone)
       || (load_fire && item_release_ib && last_ib && !batch_last);
 
   always_comb begin
@@ -255,7 +258,7 @@ module esn_tile_issuer
     end
   end
 
-  assign issuer_seq_issued_o = (iss_state_q == IssDone);
+  assign issuer_seq_issued_o = (iss_state_q == IssDone) && !mask_pending_q;
 
   // Issuer counters and addresses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -269,7 +272,7 @@ module esn_tile_issuer
       t_base_q <= '0;
       region_q <= '0;
       wcmd_pending_q <= '0;
-      mask_done_seen_q <= 1'b0;
+      mask_pending_q <= 1'b0;
     end else if (seq_issuer_clear_i || seq_issuer_start_i) begin
       tile_slot_q <= 1'b0;
       t0_q <= '0;
@@ -280,7 +283,7 @@ module esn_tile_issuer
       t_base_q <= '0;
       region_q <= '0;
       wcmd_pending_q <= '0;
-      mask_done_seen_q <= 1'b0;
+      mask_pending_q <= 1'b0;
     end else begin
       // Tile start
       if (tile_pop) begin
@@ -293,9 +296,9 @@ module esn_tile_issuer
 
       // Masks
       if (mask_fire) begin
-        mask_done_seen_q <= 1'b0;
+        mask_pending_q <= 1'b1;
       end else if (mbuf_issuer_load_done_i) begin
-        mask_done_seen_q <= 1'b1;
+        mask_pending_q <= 1'b0;
       end
 
       if (alloc_fire) begin

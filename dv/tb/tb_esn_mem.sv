@@ -348,6 +348,7 @@ module tb_esn_mem;
         "PERF %s: ADDS/(512*CYCLES) %.3f, SPU utilization %.3f, events per cycle per SPU %.3f, events per busy SPU cycle %.3f (make tb-%s)",
         test_name, adds_per_peak, utilization, events_per_spu_cycle,
         spu_busy == 0.0 ? 0.0 : events / spu_busy, test_name);
+    esn_perf_pkg::report(test_name);
 
     case (perf_kind)
       "adds": begin

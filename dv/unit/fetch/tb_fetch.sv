@@ -67,6 +67,10 @@ module tb_fetch_env
   pair_weights_t weights;
   logic busy;
   logic stream_error;
+  logic mask_start;
+  logic mask_start_slot;
+  logic mask_entry_valid;
+  logic mask_entry_slot;
 
   esn_fetch #(
       .GroupIndex(GroupIndex),
@@ -84,6 +88,10 @@ module tb_fetch_env
       .sbuf_fetch_read_ready_i    (read_ready),
       .fetch_sbuf_read_addr_o     (read_addr),
       .sbuf_fetch_read_data_i     (read_data),
+      .mbuf_fetch_tile_start_i    (mask_start),
+      .mbuf_fetch_tile_slot_i     (mask_start_slot),
+      .mbuf_fetch_entry_valid_i   (mask_entry_valid),
+      .mbuf_fetch_entry_slot_i    (mask_entry_slot),
       .wfetch_fetch_write_valid_i (write_valid),
       .wfetch_fetch_write_i       (write),
       .fetch_wfetch_slot_free_o   (slot_free),
@@ -117,6 +125,13 @@ module tb_fetch_env
   layer_cfg_t cfg_shadow;
   ctx_job_t [NumContexts-1:0] ctx_shadow;
   logic [NumContexts-1:0] ctx_busy;
+
+  // Mask traffic of the tiles: a tile start, then the group's entries
+  typedef struct packed {
+    logic start;
+    logic slot;
+  } mask_event_t;
+  mask_event_t mask_events[$];
   window_item_t items[$];
   span_t item_spans[$];
   span_t ring_spans[$];
@@ -603,6 +618,12 @@ module tb_fetch_env
         entries   = (group_exists && !layer_idle && gen_chance(85)) ? gen_range(1, 256) : 0;
         has_pairs = group_exists && entries != 0;
         last_tile = first_row + rows == out_height;
+        // Masks of a tile slot are loaded only once no context uses the slot, and the items of
+        // the tile may arrive before all of them
+        while (tile_slot_in_use(1'(tile_slot))) @(posedge clk);
+        mask_events.push_back('{start: 1'b1, slot: 1'(tile_slot)});
+        for (int e = 0; e < entries; e++) mask_events.push_back('{start: 1'b0, slot: 1'(tile_slot)});
+        while (mask_events.size() > entries) @(posedge clk);
         for (int t0 = 0; t0 < timesteps; t0 += BatchContexts) begin
           int batch;
           int slots [BatchContexts];
@@ -683,6 +704,13 @@ module tb_fetch_env
   endtask
 
   // Clear in the middle of a layer, then check the unit came back empty
+  function automatic bit tile_slot_in_use(logic slot);
+    for (int c = 0; c < NumContexts; c++) begin
+      if (ctx_busy[c] && ctx_shadow[c].tile_slot == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic abort_layer();
     clear_request = 1'b1;
     while (clear_request) @(posedge clk);
@@ -699,6 +727,7 @@ module tb_fetch_env
     ring_spans.delete();
     ring_used = 0;
     writes.delete();
+    mask_events.delete();
     for (int col = 0; col < NumStreams; col++) expect_stream[col].delete();
     expect_tag.delete();
     expect_weights.delete();
@@ -723,6 +752,8 @@ module tb_fetch_env
       item_valid <= 1'b0;
       read_ready <= 1'b0;
       write_valid <= 1'b0;
+      mask_start <= 1'b0;
+      mask_entry_valid <= 1'b0;
       pop <= '0;
       tag_pop <= 1'b0;
       weights_ready <= 1'b0;
@@ -741,6 +772,8 @@ module tb_fetch_env
         reads_in_flight.delete();
         writer_active = 1'b0;
         write_valid <= 1'b0;
+        mask_start <= 1'b0;
+        mask_entry_valid <= 1'b0;
         item_valid <= 1'b0;
         read_ready <= 1'b0;
         pop <= '0;
@@ -802,6 +835,17 @@ module tb_fetch_env
             reads_in_flight.push_back(accepted);
             read_count++;
           end
+        end
+
+        // Mask entries, at most one a cycle
+        mask_start <= 1'b0;
+        mask_entry_valid <= 1'b0;
+        if (mask_events.size() != 0 && (mask_events[0].start || bus_chance(write_percent))) begin
+          mask_start <= mask_events[0].start;
+          mask_start_slot <= mask_events[0].slot;
+          mask_entry_valid <= !mask_events[0].start;
+          mask_entry_slot <= mask_events[0].slot;
+          void'(mask_events.pop_front());
         end
 
         // Weight writer

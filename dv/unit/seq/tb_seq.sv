@@ -720,9 +720,7 @@ module tb_seq;
   // Other units
   int unsigned mbuf_due;
   logic mbuf_pending;
-  int unsigned mbuf_pending_tile;
   int unsigned mbuf_loads_accepted;
-  logic tile_masks_done[int unsigned];
   logic tile_slot_of[int unsigned];
   int unsigned sbuf_busy_until;
   int unsigned wfetch_busy_until[NumGroups];
@@ -789,12 +787,11 @@ module tb_seq;
       dma_writes_pending <= (writes_until > cycle);
 
       // Other units
-      mbuf_ready <= chance(ready_percent);
+      mbuf_ready <= !mbuf_pending && chance(ready_percent);
       mbuf_done <= 1'b0;
       if (mbuf_pending && mbuf_due <= cycle) begin
         mbuf_done <= 1'b1;
         mbuf_pending = 1'b0;
-        tile_masks_done[mbuf_pending_tile] = 1'b1;
       end
       sbuf_ready <= chance(ready_percent);
       sbuf_idle  <= (sbuf_busy_until <= cycle);
@@ -979,7 +976,6 @@ module tb_seq;
           last_tile_slot = mbuf_load.tile_slot;
           layer_tile_count++;
           tile_slot_of[e.tile] = mbuf_load.tile_slot;
-          mbuf_pending_tile = e.tile;
           if (e.layer != current_layer || mbuf_load.tile_row_first != e.load.tile_row_first
               || mbuf_load.tile_rows != e.load.tile_rows
               || mbuf_load.group_exists != e.load.group_exists) begin
@@ -1026,7 +1022,7 @@ module tb_seq;
           e = exp_allocs.pop_front();
           job = alloc_job;
           job.tile_slot = 1'b0;
-          if (!tile_masks_done.exists(e.tile)) fail("allocation before the tile masks are loaded");
+          if (!tile_slot_of.exists(e.tile)) fail("allocation before the tile's mask load");
           else if (alloc_job.tile_slot != tile_slot_of[e.tile])
             fail("allocation tile slot differs from its mask load");
           for (int g = 0; g < NumGroups; g++) begin

@@ -76,6 +76,11 @@ parallelism.
 | Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.84 | `make test-top`, test `perf_skew` |
 | Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
 
+SPU utilization is the sum of `SPU_BUSY0` to `SPU_BUSY7` divided by eight
+times `CYCLES`, with an SPU busy exactly as `SPU_BUSY` is defined in
+`doc/interface.rst`: while it waits for or reads the weight block of a pair of
+its current item, or holds a pair in its launch.
+
 Synthesis, timing and layout have not been run on the whole design yet, and
 there is no `make synth` or `make pnr` target so far. `syn/` holds the ASAP7
 flow configuration, the constraints and a timing report script.
