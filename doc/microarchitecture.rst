@@ -83,7 +83,9 @@ Tile masks
 
 The issuer requests a tile's masks once the tile slot is free and then
 allocates the tile's first batch and sends its window loads at once, so the
-windows load while the masks do. The mask loader keeps up to 64 beats per
+windows load while the masks do. At the first tile of a resident pass the
+pass's weight commands follow the mask request, so the masks and the first
+windows are not read behind a whole pass of weight blocks. The mask loader keeps up to 64 beats per
 group in flight (a whole tile of 256 entries), in requests of up to 16 beats.
 Each SPU counts the mask entries that reach its group for each tile slot
 since the slot's tile start, and starts the pairs of an item only when that
@@ -102,8 +104,8 @@ an SPU runs the pairs of its parity in every item. Pair ``j`` uses W-Buffer
 slot ``(j >> 1) mod 64`` of that SPU.
 
 A layer is *resident* when ``n_ib * k^2 <= 128`` (``weights_resident``): the
-sequencer sends each existing group one weight command for the whole pass at
-its start, and the blocks stay until the SPU releases them all at the item
+sequencer sends each existing group one weight command for the whole pass
+after the mask request of the pass's first tile, and the blocks stay until the SPU releases them all at the item
 with ``release_all``. Otherwise the layer is *streamed*: for every batch and
 every ``ib`` the sequencer sends one command covering that ``ib``'s ``k^2``
 blocks to each group that has mask entries in the tile, and the SPU releases

@@ -184,16 +184,12 @@ module esn_tile_issuer
     unique case (iss_state_q)
       IssIdle: begin
         if (tile_pop) begin
-          if (cfg.weights_resident && tiler_issuer_first_tile_i) begin
-            iss_state_d = IssWeightPass;
-          end else begin
-            iss_state_d = IssMaskWait;
-          end
+          iss_state_d = IssMaskWait;
         end
       end
       IssWeightPass: begin
         if (wcmd_fire && ((wcmd_pending_q & ~wcmd_onehot) == '0)) begin
-          iss_state_d = IssMaskWait;
+          iss_state_d = IssMaskDone;
         end
       end
       IssMaskWait: begin
@@ -201,9 +197,11 @@ module esn_tile_issuer
           iss_state_d = IssMaskReq;
         end
       end
+      // The weights of a resident pass are requested after the first tile's masks, so the
+      // masks and the first windows are not queued behind a whole pass of weight reads
       IssMaskReq: begin
         if (mask_fire) begin
-          iss_state_d = IssMaskDone;
+          iss_state_d = (wcmd_pending_q != '0) ? IssWeightPass : IssMaskDone;
         end
       end
       IssMaskDone: begin

@@ -31,7 +31,7 @@ TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_strea
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch
 
 # Known failures, one reason each:
-#   perf_target           the target layer reaches 0.27 of the 512-add peak, 0.35 is required
+#   perf_target           the target layer reaches 0.285 of the 512-add peak, 0.35 is required
 #   top_abort_streamed    the encoder input_held and neuron encoder_stable checks fire on the
 #                         clear cycle of the flush after ABORT
 TB_KNOWN_FAIL := perf_target top_abort_streamed
@@ -121,6 +121,16 @@ TB_ARGS_perf_target := +verilator+seed+61 +test=chain +seed=61 +perf=adds \
   +spec="$(TB_TARGET_LAYER) density=0.1 retain=0.5"
 TB_ARGS_perf_skew := +verilator+seed+62 +test=chain +seed=62 +perf=spu +thin=4 \
   +spec="$(TB_TARGET_LAYER) density=0.4 retain=0.5"
+# Target layer over spike sparsity, for information (make test-sparsity)
+TB_SPARSITY := perf_sparsity_50 perf_sparsity_90 perf_sparsity_95 perf_sparsity_99
+TB_ARGS_perf_sparsity_50 := +verilator+seed+63 +test=chain +seed=63 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.5 retain=0.5"
+TB_ARGS_perf_sparsity_90 := +verilator+seed+64 +test=chain +seed=64 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.1 retain=0.5"
+TB_ARGS_perf_sparsity_95 := +verilator+seed+65 +test=chain +seed=65 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.05 retain=0.5"
+TB_ARGS_perf_sparsity_99 := +verilator+seed+66 +test=chain +seed=66 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.01 retain=0.5"
 
 # Long runs
 TB_ARGS_top_channels_512 := +verilator+seed+71 +test=chain +seed=71 \
@@ -142,7 +152,7 @@ TB_ARGS_top_latency_1 := +verilator+seed+78 +test=chain +seed=78 +latency=1 +wla
 TB_ARGS_top_latency_600 := +verilator+seed+79 +test=chain +seed=79 +latency=600 +bp=50 \
   +spec="h=16 w=16 cin=32 cout=32 k=3 t=3; cout=24 k=3 s=2" +timeout=20000000
 
-.PHONY: tb-build tb-list test-top test-top-long
+.PHONY: tb-build tb-list test-top test-top-long test-sparsity
 
 $(TB_BUILD)/model/%.o: $(MODEL_DIR)/%.c $(MODEL_HDRS)
 	@mkdir -p $(dir $@)
@@ -210,3 +220,8 @@ test-top-long: $(TB_BIN)
 	@rm -f $(addprefix $(TB_LOGS)/,$(addsuffix .status,$(TB_TESTS_LONG)))
 	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix tb-result-,$(TB_TESTS_LONG))
 	@$(call TB_SUMMARY,$(TB_TESTS_LONG),test-top-long)
+
+test-sparsity: $(TB_BIN)
+	@rm -f $(addprefix $(TB_LOGS)/,$(addsuffix .status,$(TB_SPARSITY)))
+	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix tb-result-,$(TB_SPARSITY))
+	@$(call TB_SUMMARY,$(TB_SPARSITY),test-sparsity)

@@ -81,6 +81,40 @@ times `CYCLES`, with an SPU busy exactly as `SPU_BUSY` is defined in
 `doc/interface.rst`: while it waits for or reads the weight block of a pair of
 its current item, or holds a pair in its launch.
 
+The performance tests also print where each SPU's cycles go, counted by a
+bound testbench monitor from START to done. Each cycle of each SPU falls in
+exactly one class; the fractions below are over all eight SPUs, as printed by
+`make test-top`.
+
+| Cycles of an SPU | `perf_target` | `perf_skew` |
+|---|---|---|
+| Launching events | 0.548 | 0.271 |
+| Launch held by the mask filter or the accumulator | 0.166 | 0.590 |
+| Decoders starved on S-Buffer reads within a pair | 0.002 | 0.001 |
+| Pair change | 0.009 | 0.001 |
+| Waiting for weight blocks | 0.000 | 0.000 |
+| Item hand-over | 0.000 | 0.000 |
+| Waiting for the masks of the item's tile | 0.032 | 0.024 |
+| No window item ready | 0.227 | 0.113 |
+| Waiting for a context slot or a commit | 0.016 | 0.000 |
+| Job length in cycles | 24,585 | 37,427 |
+| Cycles from START to the first add | 2,088 | 2,481 |
+| Cycles from the last add to done | 2,441 | 2,325 |
+
+The same layer over spike sparsity, from `make test-sparsity`, for
+information (0.5 of the output lanes retained in every case):
+
+| Spike sparsity | ADDS / (512 x CYCLES) | SPU utilization | Events per cycle per SPU | Cycles |
+|---|---|---|---|---|
+| 50% | 0.357 | 0.954 | 0.714 | 98,671 |
+| 90% | 0.286 | 0.727 | 1.637 | 24,574 |
+| 95% | 0.154 | 0.604 | 1.034 | 23,081 |
+| 99% | 0.031 | 0.510 | 0.237 | 22,710 |
+
+At 95% and 99% the pair change takes 13% and 39% of SPU cycles, because
+a pair then holds only a few events.
+
+
 Synthesis, timing and layout have not been run on the whole design yet, and
 there is no `make synth` or `make pnr` target so far. `syn/` holds the ASAP7
 flow configuration, the constraints and a timing report script.
@@ -89,7 +123,7 @@ flow configuration, the constraints and a timing report script.
 
 | Item | Reason |
 |---|---|
-| Target-layer throughput is 26.8% of peak against 35% | Measured once; the losses outside the merge (window loads at 250-cycle latency, one window item in flight per SPU, pair changes) have not been worked on yet. `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
+| Target-layer throughput is 28.5% of peak against 35% | Two changes were measured. Loading windows while the tile's masks load, with a mask loader that keeps a whole tile in flight, moved the figure from 26.8% to 28.5%. Requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. The remaining losses are in the breakdown above: the launch is held by the mask filter and the accumulator in 17% of SPU cycles, and most of the 23% without a window item lie before the first add (the first tile's masks arrive 2,345 cycles after START, read in turn with the pass's weights) and after the last add (the commit and the writes of the last tile). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
 | `top_abort_streamed` (in `make test-top-long`) fails | The encoder's input_held and the neuron unit's encoder_stable checks fire in the clear cycle of the flush after an abort on a streamed layer. The checks need the clear cycle excluded, as was done for the encoder's write handshake; not yet rerun. Listed in `TB_KNOWN_FAIL`. |
 | `make test-top-long` is outside CI | Its last full run passed 9 of its 10 tests, with `top_abort_streamed` the known failure. |
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
