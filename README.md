@@ -111,8 +111,7 @@ information (0.5 of the output lanes retained in every case):
 | 95% | 0.154 | 0.604 | 1.034 | 23,081 |
 | 99% | 0.031 | 0.510 | 0.237 | 22,710 |
 
-At 95% and 99% the pair change takes 13% and 39% of SPU cycles, because
-a pair then holds only a few events.
+At 95% and 99% sparsity the pair change takes 13% and 39% of SPU cycles.
 
 
 Synthesis, timing and layout have not been run on the whole design yet, and
