@@ -5,7 +5,7 @@ TB_BUILD := $(BUILD)/tb
 TB_LOGS := $(TB_BUILD)/logs
 TB_BIN := $(TB_BUILD)/tb_esn_mem
 TB_SRCS := $(TB_DIR)/esn_tb_pkg.sv $(TB_DIR)/esn_axi_mem.sv $(TB_DIR)/esn_axi_chk.sv \
-  $(TB_DIR)/tb_esn_mem.sv
+  $(TB_DIR)/esn_perf_mon.sv $(TB_DIR)/tb_esn_mem.sv
 TB_RTL ?= $(shell sed -e 's/\#.*//' rtl/esn_mem.f) $(wildcard rtl/checkers/*.sv)
 # The generated model is large. -fno-inline keeps one copy of the code of each module, and
 # Verilator's own -Os suits the suite best on two cores: the build takes about 6 minutes and
@@ -33,7 +33,7 @@ TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_strea
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch
 
 # Known failures, one reason each:
-#   perf_target           the target layer reaches 0.27 of the 512-add peak, 0.35 is required
+#   perf_target           the target layer reaches 0.285 of the 512-add peak, 0.35 is required
 TB_KNOWN_FAIL := perf_target
 
 TB_K1 := k=1 s=1 wo=3; k=1 s=1 wo=4; k=1 s=1 wo=5; k=1 s=1 wo=6; k=1 s=1 wo=7; k=1 s=1 wo=8
@@ -168,6 +168,16 @@ TB_ARGS_perf_target := +verilator+seed+61 +test=chain +seed=61 +perf=adds \
   +spec="$(TB_TARGET_LAYER) density=0.1 retain=0.5"
 TB_ARGS_perf_skew := +verilator+seed+62 +test=chain +seed=62 +perf=spu +thin=4 \
   +spec="$(TB_TARGET_LAYER) density=0.4 retain=0.5"
+# Target layer over spike sparsity, for information (make test-sparsity)
+TB_SPARSITY := perf_sparsity_50 perf_sparsity_90 perf_sparsity_95 perf_sparsity_99
+TB_ARGS_perf_sparsity_50 := +verilator+seed+63 +test=chain +seed=63 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.5 retain=0.5"
+TB_ARGS_perf_sparsity_90 := +verilator+seed+64 +test=chain +seed=64 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.1 retain=0.5"
+TB_ARGS_perf_sparsity_95 := +verilator+seed+65 +test=chain +seed=65 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.05 retain=0.5"
+TB_ARGS_perf_sparsity_99 := +verilator+seed+66 +test=chain +seed=66 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.01 retain=0.5"
 
 # Long runs
 TB_ARGS_top_channels_512 := +verilator+seed+71 +test=chain +seed=71 \
@@ -189,7 +199,7 @@ TB_ARGS_top_latency_1 := +verilator+seed+78 +test=chain +seed=78 +latency=1 +wla
 TB_ARGS_top_latency_600 := +verilator+seed+79 +test=chain +seed=79 +latency=600 +bp=50 \
   +spec="h=16 w=16 cin=32 cout=32 k=3 t=3; cout=24 k=3 s=2" +timeout=20000000
 
-.PHONY: tb-build tb-list test-top test-top-long
+.PHONY: tb-build tb-list test-top test-top-long test-sparsity
 
 $(TB_BUILD)/model/%.o: $(MODEL_DIR)/%.c $(MODEL_HDRS)
 	@mkdir -p $(dir $@)
@@ -257,3 +267,8 @@ test-top-long: $(TB_BIN)
 	@rm -f $(addprefix $(TB_LOGS)/,$(addsuffix .status,$(TB_TESTS_LONG)))
 	@$(MAKE) --no-print-directory $(addprefix tb-result-,$(TB_TESTS_LONG))
 	@$(call TB_SUMMARY,$(TB_TESTS_LONG),test-top-long)
+
+test-sparsity: $(TB_BIN)
+	@rm -f $(addprefix $(TB_LOGS)/,$(addsuffix .status,$(TB_SPARSITY)))
+	@$(MAKE) --no-print-directory $(addprefix tb-result-,$(TB_SPARSITY))
+	@$(call TB_SUMMARY,$(TB_SPARSITY),test-sparsity)
