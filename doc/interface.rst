@@ -604,6 +604,12 @@ written by it is undefined), sweeps both bitmaps, marks both sets empty,
 drops pending requests and restarts at ``t = 0`` of set 0 with no window
 open, before words are accepted again. ``ENABLE`` keeps its value.
 
+Scans write while no chain runs. An error response to such a write starts
+the same flush from idle: ``BUSY`` and ``FLUSHING`` rise, and the flush ends
+with ``AXI_WRITE`` reported as for a chain (``ERR_CODE``, ``ERR_ADDR``,
+``IRQ_STATUS.ERROR``). A ``START`` or binner request taken in the same cycle
+ends with that error.
+
 Binner registers
 ~~~~~~~~~~~~~~~~
 

@@ -333,7 +333,9 @@ region, with the rows handed over in contexts of 32, because its directory
 store holds one context. The ``T``-th scan of a set waits until the binner's
 own writes have all been answered. The binner counts its requests and the
 DMA reports the response to the last burst of each of them, so the wait does
-not depend on the core's traffic.
+not depend on the core's traffic. Because scans write while no chain runs,
+the sequencer also starts a flush from idle when the DMA reports an error, so
+that the error is reported and the DMA's first-error latch is cleared.
 
 Sets and chain starts
 ~~~~~~~~~~~~~~~~~~~~~

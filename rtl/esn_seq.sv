@@ -117,6 +117,7 @@ module esn_seq
   logic desc_beat_fire;
   logic in_layer;
   logic flush_start;
+  logic idle_error;
   err_code_e flush_code;
   addr_t flush_addr;
   logic desc_fail;
@@ -211,7 +212,10 @@ module esn_seq
 
   // Errors
   assign in_layer = busy_q && !flushing_q && (state_q != SeqReport);
-  assign flush_start = in_layer && (dma_seq_error_i || tiler_seq_table_error || regs_seq_abort_i);
+  // The binner writes while no chain runs, so an error response can also arrive when idle
+  assign idle_error = (state_q == SeqIdle) && dma_seq_error_i;
+  assign flush_start = (in_layer && (dma_seq_error_i || tiler_seq_table_error || regs_seq_abort_i))
+      || idle_error;
 
   always_comb begin
     if (dma_seq_error_i) begin
@@ -391,6 +395,7 @@ module esn_seq
       end
 
       if (flush_start) begin
+        busy_q <= 1'b1;
         flushing_q <= 1'b1;
         err_code_q <= flush_code;
         err_addr_q <= flush_addr;
