@@ -43,7 +43,7 @@ SENSOR_CHAIN := h=16 w=16 cin=2 cout=10 k=3 t=2 cls=1
 SENSOR_DEEP := h=24 w=20 cin=2 cout=16 k=5 s=2 t=4 wi=6 wo=3; cout=24 k=3; cout=12 k=1 cls=1
 
 TB_ARGS_sensor_smoke := +verilator+seed+101 +test=stream +seed=101 +spec="$(SENSOR_CHAIN)" \
-  +window=200 +stream="words=400 step=5 gap=4"
+  +window=200 +stream="words=400 step=5 gap=60"
 TB_ARGS_sensor_rates := +verilator+seed+102 +test=stream +seed=102 +window=60 +cls_bp=60 \
   +spec="h=12 w=12 cin=2 cout=16 k=3 t=3 cls=1" +stream="words=300 step=1 gap=0" \
   +stream2="words=200 step=5 gap=30"

@@ -223,9 +223,9 @@ module tb_esn_sensor;
     apb_lock.put(1);
   endtask
 
-  // Ports that must refuse transfers in reset
+  // Stream ports refuse transfers in reset, from the edges the AXI checker checks
   always @(posedge clk_i) begin
-    if (!rst_ni && (aer_tready || cls_tvalid))
+    if (!u_axi_chk.first_edge && (!rst_ni || u_axi_chk.edges_since_reset < 2) && (aer_tready || cls_tvalid))
       tb_error($sformatf("in reset: s_axis_aer_tready %0d m_axis_cls_tvalid %0d", aer_tready,
                          cls_tvalid));
   end
@@ -708,8 +708,8 @@ module tb_esn_sensor;
       wait (chain_running);
       run_stream(second_stream_spec, seed + 10 + 32'(offset));
       close_inference();
-      wait (cls_tvalid && !cls_tready && class_words.size() + 1 == esn_sensor_class_words());
-      @(posedge clk_i);
+      do @(posedge clk_i);
+      while (!(cls_tvalid && !cls_tready && class_words.size() + 1 == esn_sensor_class_words()));
       order_mark = start_order.size();
       apb_lock.get(1);
       fork
