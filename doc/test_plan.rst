@@ -85,8 +85,9 @@ Reset                  reset of the block and the memory during     ``top_reset`
                        accumulation and commit, writes); APB        ``top_reset_points_streamed``,
                        access and START in the first cycle after    ``top_reset_streamed``
                        reset
-Performance            target layer against 35% of peak; skewed     ``perf_target``,
-                       context against SPU utilization 0.6          ``perf_skew``
+Performance            target layer against 35% of peak, and with   ``perf_target``,
+                       8-bit codewords; skewed context against      ``perf_target_w8``,
+                       SPU utilization 0.6                          ``perf_skew``
 =====================  ==========================================  =============================
 
 A layer is streamed when its weights do not stay resident for a pass

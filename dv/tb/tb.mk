@@ -30,7 +30,8 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_reset_points_streamed top_err_read top_err_write top_err_streamed top_err_desc \
   top_err_shape top_err_malformed top_err_masktable perf_target perf_skew
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
-  top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch
+  top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
+  perf_target_w8
 
 # Known failures, one reason each:
 #   perf_target           the target layer reaches 0.27 of the 512-add peak, 0.35 is required
@@ -168,6 +169,9 @@ TB_ARGS_top_err_masktable := +verilator+seed+55 +test=chain +seed=55 \
 # Performance against the requirements
 TB_ARGS_perf_target := +verilator+seed+61 +test=chain +seed=61 +perf=adds \
   +spec="$(TB_TARGET_LAYER) density=0.1 retain=0.5"
+# Eight-bit codewords make the longest row packets, so the S-Buffer reads the most beats per pair
+TB_ARGS_perf_target_w8 := +verilator+seed+63 +test=chain +seed=63 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.1 retain=0.5 wi=8 wo=8" +timeout=4000000
 TB_ARGS_perf_skew := +verilator+seed+62 +test=chain +seed=62 +perf=spu +thin=4 \
   +spec="$(TB_TARGET_LAYER) density=0.4 retain=0.5"
 
@@ -202,7 +206,7 @@ $(TB_BUILD)/libesn_model.a: $(TB_MODEL_OBJS)
 	rm -f $@
 	ar rcs $@ $^
 
-$(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
+$(TB_BIN): $(TB_SRCS) $(TB_DIR)/esn_tb_apb.svh $(TB_DIR)/esn_tb_ports.svh $(TB_RTL) $(TB_MODEL_LIB)
 	@mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_BUILD) -o tb_esn_mem --top-module tb_esn_mem \
 	  $(TB_RTL) $(TB_SRCS) $(abspath $(TB_MODEL_LIB)) > $(TB_BUILD)/build.log 2>&1 \
