@@ -3,9 +3,6 @@ module tb_esn_mem;
 
   import esn_tb_pkg::*;
 
-  localparam realtime ClockHalfPeriod = 0.938ns;
-  localparam realtime DriveSkew = 0.05ns;
-  localparam int unsigned ApbWaitLimit = 64;
   localparam int unsigned PollInterval = 256;
   localparam longint unsigned CycleTolerance = 8;
   localparam int unsigned ResetCycles = 4;
@@ -16,58 +13,7 @@ module tb_esn_mem;
   localparam real AddsPerPeakRequired = 0.35;
   localparam real SpuUtilizationRequired = 0.6;
 
-  // Clock, reset and cycle count
-  logic clk_i = 1'b0;
-  logic rst_ni = 1'b1;
-  longint unsigned cycle = 0;
-
-  initial forever #(ClockHalfPeriod) clk_i = ~clk_i;
-
-  always @(posedge clk_i) begin
-    cycle <= cycle + 1;
-    sim_cycle <= cycle + 1;
-  end
-
-  // DUT ports
-  logic         irq_o;
-  logic         apb_psel;
-  logic         apb_penable;
-  logic         apb_pwrite;
-  logic [ 11:0] apb_paddr;
-  logic [ 31:0] apb_pwdata;
-  logic [  3:0] apb_pstrb;
-  logic         apb_pready;
-  logic [ 31:0] apb_prdata;
-  logic         apb_pslverr;
-  logic [  3:0] m_axi_arid;
-  logic [ 31:0] m_axi_araddr;
-  logic [  7:0] m_axi_arlen;
-  logic [  2:0] m_axi_arsize;
-  logic [  1:0] m_axi_arburst;
-  logic         m_axi_arvalid;
-  logic         m_axi_arready;
-  logic [  3:0] m_axi_rid;
-  logic [127:0] m_axi_rdata;
-  logic [  1:0] m_axi_rresp;
-  logic         m_axi_rlast;
-  logic         m_axi_rvalid;
-  logic         m_axi_rready;
-  logic [  3:0] m_axi_awid;
-  logic [ 31:0] m_axi_awaddr;
-  logic [  7:0] m_axi_awlen;
-  logic [  2:0] m_axi_awsize;
-  logic [  1:0] m_axi_awburst;
-  logic         m_axi_awvalid;
-  logic         m_axi_awready;
-  logic [127:0] m_axi_wdata;
-  logic [ 15:0] m_axi_wstrb;
-  logic         m_axi_wlast;
-  logic         m_axi_wvalid;
-  logic         m_axi_wready;
-  logic [  3:0] m_axi_bid;
-  logic [  1:0] m_axi_bresp;
-  logic         m_axi_bvalid;
-  logic         m_axi_bready;
+  `include "dv/tb/esn_tb_ports.svh"
 
   esn_mem u_dut (
       .clk_i          (clk_i),
@@ -113,68 +59,6 @@ module tb_esn_mem;
       .m_axi_bready_o (m_axi_bready)
   );
 
-  esn_axi_mem u_memory (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .s_axi_araddr_i (m_axi_araddr),
-      .s_axi_arlen_i  (m_axi_arlen),
-      .s_axi_arvalid_i(m_axi_arvalid),
-      .s_axi_arready_o(m_axi_arready),
-      .s_axi_rid_o    (m_axi_rid),
-      .s_axi_rdata_o  (m_axi_rdata),
-      .s_axi_rresp_o  (m_axi_rresp),
-      .s_axi_rlast_o  (m_axi_rlast),
-      .s_axi_rvalid_o (m_axi_rvalid),
-      .s_axi_rready_i (m_axi_rready),
-      .s_axi_awaddr_i (m_axi_awaddr),
-      .s_axi_awlen_i  (m_axi_awlen),
-      .s_axi_awvalid_i(m_axi_awvalid),
-      .s_axi_awready_o(m_axi_awready),
-      .s_axi_wdata_i  (m_axi_wdata),
-      .s_axi_wstrb_i  (m_axi_wstrb),
-      .s_axi_wlast_i  (m_axi_wlast),
-      .s_axi_wvalid_i (m_axi_wvalid),
-      .s_axi_wready_o (m_axi_wready),
-      .s_axi_bid_o    (m_axi_bid),
-      .s_axi_bresp_o  (m_axi_bresp),
-      .s_axi_bvalid_o (m_axi_bvalid),
-      .s_axi_bready_i (m_axi_bready)
-  );
-
-  esn_axi_chk u_axi_chk (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .arid      (m_axi_arid),
-      .araddr    (m_axi_araddr),
-      .arlen     (m_axi_arlen),
-      .arsize    (m_axi_arsize),
-      .arburst   (m_axi_arburst),
-      .arvalid   (m_axi_arvalid),
-      .arready   (m_axi_arready),
-      .rdata     (m_axi_rdata),
-      .rresp     (m_axi_rresp),
-      .rlast     (m_axi_rlast),
-      .rvalid    (m_axi_rvalid),
-      .rready    (m_axi_rready),
-      .awid      (m_axi_awid),
-      .awaddr    (m_axi_awaddr),
-      .awlen     (m_axi_awlen),
-      .awsize    (m_axi_awsize),
-      .awburst   (m_axi_awburst),
-      .awvalid   (m_axi_awvalid),
-      .awready   (m_axi_awready),
-      .wdata     (m_axi_wdata),
-      .wstrb     (m_axi_wstrb),
-      .wlast     (m_axi_wlast),
-      .wvalid    (m_axi_wvalid),
-      .wready    (m_axi_wready),
-      .bresp     (m_axi_bresp),
-      .bvalid    (m_axi_bvalid),
-      .bready    (m_axi_bready),
-      .apb_pready(apb_pready),
-      .irq       (irq_o)
-  );
-
   // Test settings
   string test_kind;
   string test_name;
@@ -197,11 +81,6 @@ module tb_esn_mem;
   bit flushing_seen;
   logic [31:0] register_values[RegisterCount];
   string perf_result;
-
-  // APB statistics
-  int unsigned apb_last_waits;
-  int unsigned apb_transfers;
-  int unsigned apb_off_timing;
 
   // Interrupt edge
   logic irq_q;
@@ -239,68 +118,7 @@ module tb_esn_mem;
     end
   end
 
-  // APB master. Every task starts on a clock edge. Inputs change one skew after the edge,
-  // with blocking assignments, because Verilator loses an NBA from a resumed task when an
-  // earlier NBA in the same time step wrote the same variable.
-  task automatic apb_access(input bit write, input int unsigned offset, input logic [31:0] wdata,
-                            input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
-    int unsigned waits = 0;
-
-    #(DriveSkew);
-    apb_psel = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite = write;
-    apb_paddr = 12'(offset);
-    apb_pwdata = write ? wdata : $urandom;
-    apb_pstrb = write ? strb : 4'h0;
-    @(posedge clk_i);
-
-    #(DriveSkew);
-    apb_penable = 1'b1;
-    @(posedge clk_i);
-    while (!apb_pready && waits < ApbWaitLimit) begin
-      waits++;
-      @(posedge clk_i);
-    end
-    if (!apb_pready) tb_error($sformatf("APB access to 0x%03x got no pready", offset));
-
-    rdata = apb_prdata;
-    slverr = apb_pslverr;
-    apb_last_waits = waits;
-    apb_transfers++;
-    if (waits != 1) apb_off_timing++;
-    #(DriveSkew);
-    apb_psel = 1'b0;
-    apb_penable = 1'b0;
-  endtask
-
-  task automatic reg_write(input int unsigned offset, input logic [31:0] value);
-    logic [31:0] ignored;
-    bit slverr;
-    apb_access(1'b1, offset, value, 4'hF, ignored, slverr);
-    if (slverr) tb_error($sformatf("pslverr on write of 0x%08x to 0x%03x", value, offset));
-  endtask
-
-  task automatic reg_read(input int unsigned offset, output logic [31:0] value);
-    bit slverr;
-    apb_access(1'b0, offset, '0, 4'h0, value, slverr);
-    if (slverr) tb_error($sformatf("pslverr on read of 0x%03x", offset));
-  endtask
-
-  task automatic reg_expect(input int unsigned offset, input logic [31:0] expected,
-                            input logic [31:0] mask, input string what);
-    logic [31:0] value;
-    reg_read(offset, value);
-    if ((value & mask) != (expected & mask))
-      tb_error($sformatf(
-               "%s: register 0x%03x reads 0x%08x, expected 0x%08x (mask 0x%08x)",
-               what,
-               offset,
-               value,
-               expected,
-               mask
-               ));
-  endtask
+  `include "dv/tb/esn_tb_apb.svh"
 
   // Register snapshot
   function automatic logic [31:0] snapshot(int unsigned offset);
@@ -316,21 +134,6 @@ module tb_esn_mem;
     for (int unsigned index = 0; index < RegisterCount; index++)
       if (reg_mapped(index * 4)) reg_read(index * 4, register_values[index]);
       else register_values[index] = '0;
-  endtask
-
-  // Reset of the block and the memory together
-  task automatic apply_reset(input bit mid_cycle);
-    if (mid_cycle) repeat (1 + $urandom % 1800) #1ps;
-    else @(negedge clk_i);
-    rst_ni = 1'b0;
-    repeat (ResetCycles) @(posedge clk_i);
-    @(negedge clk_i);
-    rst_ni = 1'b1;
-  endtask
-
-  // Returns on the edge after which the block is out of reset
-  task automatic wait_reset_exit();
-    repeat (2) @(posedge clk_i);
   endtask
 
   // Empties all but one row in thin_rows of every input region after timestep 0, so that
