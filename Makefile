@@ -51,9 +51,11 @@ test:
 	  $(MAKE) --no-print-directory test-top || status=1; \
 	  exit $$status
 
-# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the sources
+# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the sources
+# (MUTANTS=m01,m02 picks rows)
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) \
+	  $(if $(MUTANTS),--only $(MUTANTS))
 
 clean:
 	rm -rf $(BUILD)

@@ -244,6 +244,8 @@ def prove(row, source, work, limit):
     for name, root in (("gold", ROOT), ("gate", source)):
         files = " ".join(str(root / path) for path in rtl_sources())
         sections.append(f"[{name}]\nread_slang --top {top} {files}\nprep -top {top}\nmemory_map\n")
+    # eqy's quicker sat strategy passed a changed flop input as equivalent, so every
+    # partition goes through sby
     (work / "proof.eqy").write_text("\n".join(sections) + "\n[strategy sby]\nuse sby\ndepth 5\n")
     command = ["eqy", "-f", "-j", "2", "-d", str(work / "proof"), str(work / "proof.eqy")]
     status = execute(command, work / "proof.log", limit)
@@ -264,7 +266,7 @@ def run(args):
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             result, seconds = future.result()
-            # A survivor is acceptable only if the table records it as equivalent or waived
+            # A survivor passes only when the table waives it
             good = result in ("killed", "equivalent") or (result == "survived"
                                                           and row["status"] == "waived")
             passed += good
