@@ -67,3 +67,57 @@ assertions in bound checker modules and are on in every simulation:
 * commits occur in timestep order per neuron (scheduler and neuron
   checkers),
 * a pruned lane never touches its buffer (accumulator checker).
+
+Mutants
+-------
+
+We check the testbenches themselves with 30 deliberate one-line faults in
+the RTL, listed in ``dv/mutants/mutants.tsv`` with the old text, the new text
+and the test that should catch each one. ``dv/mutants/mutants.py draw`` took
+the lines with ``shuf`` from every RTL file of ``esn_mem`` except the package
+and the RAM and reset-synchronizer models, 15 from control logic (state,
+valid, ready, enable, clear, count and pointer lines) and 15 from the
+datapath. Each line's fault comes from a fixed list of operators: ``==`` and
+``!=`` swapped, ``&&`` and ``||`` swapped, ``&`` and ``|`` swapped, ``+`` and
+``-`` swapped, a comparison made strict or non-strict, a constant flipped, a
+negation dropped or an ``if`` condition inverted. Reset branches are not
+drawn from, because the clear path reloads the same flops. The test of a
+line is the smallest unit testbench that compiles its file, or
+``tb-top_smoke`` for a file no unit testbench covers. No line of
+``esn_group``, ``esn_core`` or ``esn_mem`` was drawn, so every row has a
+unit test. The ``ci`` column marks the rows whose testbench passes on the
+unchanged design, which is every row so far.
+
+``make mutants`` copies the sources for every row, finds the line in the
+copy by its old text (in its file, or in the one RTL file it has moved to),
+replaces it and runs the test there. A row is killed only when the testbench
+fails it by its own means: a mismatch against its reference, a checker
+assertion or its cycle watchdog. A build error, a simulator error and the
+wall-clock limit of 2,400 s per row are not kills. A row marked equivalent
+is not simulated. Instead ``eqy`` must prove the mutated module equivalent
+to the original. A survivor fails the target unless the table waives it
+with a reason, and at most two rows may be waived.
+
+The table was committed before its first run. A row leaves it only when it
+no longer builds or its line is gone, and a later draw with a new seed only
+adds rows until each kind has 15 live rows again.
+
+The table's status column holds each row's last result or its waiver. The
+rows were run by ``make mutants`` in parts on a shared 8-core machine.
+
+==========================  =====  ==========================================
+Result                      Rows   Notes
+==========================  =====  ==========================================
+Killed by its test          24     m25 only after the in-order release case
+                                   was added to ``tb_wfetch``
+Proved equivalent (eqy)     3      m23, m26 and m28
+Waived                      2      m18 and m30, each with its reason in the
+                                   table
+Survived                    1      m08, which fails ``make mutants``
+==========================  =====  ==========================================
+
+One run of 26 simulated rows, three at a time, took 15.6 minutes of
+wall-clock time. The ``eqy`` proofs took 15 to 27 minutes each, because
+every partition of the module (434 to 1,076 of them) is proved through
+``sby``. The proof flow was checked on the killed row m22, where ``eqy``
+reports the changed flop as not equivalent.

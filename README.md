@@ -68,6 +68,11 @@ lint is Verilator `-Wall` and slang, and `make elab` reads the design in Yosys
 and checks for latches, logic loops and bad drivers. `JOBS` sets the build
 parallelism.
 
+`make mutants` runs the 30 deliberate one-line faults of
+`dv/mutants/mutants.tsv`, each on a copy of the sources, against the unit
+testbench that should catch it. It is not part of `make test`, and the test
+plan describes the table and its results.
+
 ## Measured results
 
 | Figure | Requirement | Measured | Measured by |
@@ -88,7 +93,8 @@ flow configuration, the constraints and a timing report script.
 | `top_abort_streamed` (in `make test-top-long`) fails | The encoder's input_held and the neuron unit's encoder_stable checks fire in the clear cycle of the flush after an abort on a streamed layer. The checks need the clear cycle excluded, as was done for the encoder's write handshake; not yet rerun. Listed in `TB_KNOWN_FAIL`. |
 | `make test-top-long` is outside CI | Its last full run passed 9 of its 10 tests, with `top_abort_streamed` the known failure. |
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
-| No coverage, formal or mutant targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
+| No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
+| `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
 | `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
 | `make lint elab test` takes about 16 minutes on 8 cores (`.ci/run`, 960 s), against an aim of 10 | The full design verilates to a large C++ model; the testbench builds it with `-fno-inline` at Verilator's default optimization. |
