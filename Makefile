@@ -97,9 +97,11 @@ test:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -k $(TEST_PARTS)
 
-# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the sources
+# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the sources
+# (MUTANTS=m01,m02 picks rows)
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) \
+	  $(if $(MUTANTS),--only $(MUTANTS))
 
 # ASAP7 synthesis and slow-corner timing through the OpenROAD flow in $(FLOW_HOME)
 SYN_TOP ?= esn_spu esn_group
