@@ -48,6 +48,16 @@ of the last read selecting the read data. ``esn_ram_1r1w`` takes whichever of
 the smallest total area, and ``esn_ram_1p`` uses ``fakeram7_128x64``. Smaller
 wrappers stay flops. Simulation always uses the behavioural model.
 
+Queues of a few entries are ``esn_fifo`` instances (parameters ``entry_t``
+and ``Depth``, any depth from 1). The entries are flops and the head is shown
+at the output (first-word fall-through), so an entry pushed in one cycle can
+be popped from the next cycle on. There is no path from the push data to the
+head, which keeps the head a flop behind the read-pointer mux. A push needs
+room (``full_o`` low), even in a cycle that pops, and a pop needs an entry.
+``clear_i`` empties the queue like a reset. The bound checker asserts both
+handshake rules, the occupancy bounds and the data order against a queue
+model.
+
 Global control
 --------------
 
