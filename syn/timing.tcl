@@ -39,6 +39,10 @@ if {$netlist_cells != $cells || $netlist_macros != $macros} {
 # The reset tree is not buffered before placement, so recovery and removal checks are left out.
 set sta_recovery_removal_checks_enabled 0
 
+# Synthesis leaves some enables driving over a hundred loads from one small buffer. We size the
+# drivers as the floorplan step would, so the slack reflects logic depth rather than that slew.
+repair_design
+
 sta::redirect_string_begin
 report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 \
   -format summary -digits 0

@@ -76,9 +76,18 @@ parallelism.
 | Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.84 | `make test-top`, test `perf_skew` |
 | Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
 
-Synthesis, timing and layout have not been run on the whole design yet, and
-there is no `make synth` or `make pnr` target so far. `syn/` holds the ASAP7
-flow configuration, the constraints and a timing report script.
+`make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
+OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
+paths at the slow corner (WC) for one 533 MHz clock. `make synth-<module>`
+runs one module, for example `make synth-esn_mem` for the whole design.
+`syn/` holds the flow configuration, the constraints and the report script.
+The slack is taken after synthesis with the drivers sized as the floorplan
+step would size them, and with no wires. There is no `make pnr` target so far.
+
+| Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
+|---|---|---|---|---|
+| `esn_spu` | 355,809 | 108 | -349 ps | `make synth-esn_spu` |
+| `esn_group` | not run to the end | | | `make synth-esn_group` |
 
 ## Known issues
 
