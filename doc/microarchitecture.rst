@@ -36,16 +36,21 @@ Every RAM sits behind ``esn_ram_1p`` (one port) or ``esn_ram_1r1w`` (one read
 and one write port with per-slice enables). Both give read data one cycle
 after the request. A read and a write of the same address in the same cycle
 of an ``esn_ram_1r1w`` is never allowed, because a macro does not define the
-read data then, and a bound checker asserts it. The register file macros have
-a bit write mask but a single read enable, so a read with any slice enabled
-returns the whole row, and the read data holds until the next read. The data
-of ``esn_ram_1p`` is defined only in the cycle after a read.
+read data then, and a bound checker asserts it. Slices that are not read
+hold their read data.
 
 For synthesis the flow defines ``ESN_ASAP7_RAMS``, and each wrapper over 4,096
 bits is then built from ASAP7 macros tiled in depth and width, with the row
 of the last read selecting the read data. ``esn_ram_1r1w`` takes whichever of
 ``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64`` gives
-the smallest total area, and ``esn_ram_1p`` uses ``fakeram7_128x64``. Smaller
+the smallest total area, and places whole slices in each macro column. A
+column is written with the bit mask of its written slices and read only when
+one of its slices is read, so lane gating reaches the macros at the grain of
+a column. A psum sub-bank, for example, is eight ``fakeregfile_64x64`` with
+two 24-bit lanes each, and a pair of lanes that is pruned together is never
+read. A slice that shares its column with a read slice is read as well, so
+its data is refreshed rather than held, and users take read data only from
+the slices they read. ``esn_ram_1p`` uses ``fakeram7_128x64``. Smaller
 wrappers stay flops. Simulation always uses the behavioural model.
 
 Queues of a few entries are ``esn_fifo`` instances (parameters ``entry_t``

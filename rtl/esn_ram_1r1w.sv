@@ -1,4 +1,4 @@
-// Two-port RAM wrapper (one read, one write) with per-slice write enables, read data one cycle later
+// Two-port RAM wrapper (one read, one write) with per-slice enables, read data one cycle later
 module esn_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 384,
@@ -15,22 +15,29 @@ module esn_ram_1r1w #(
     input  logic [    Width-1:0] wdata_i
 );
 
-  // A read returns the whole row when any slice is enabled, because the register file macros have
-  // one read enable. The read data holds until the next read.
+  // Slices that are not read hold their data. With the macros, slices share a macro column, and a
+  // column is read when any of its slices is, so users take data only from the slices they read.
   logic [Width-1:0] mem_q[Depth];
   logic [Width-1:0] write_mask;
+  logic [Width-1:0] read_mask;
 
   always_comb begin
     for (int slice = 0; slice < Slices; slice++) begin
       write_mask[slice*SliceWidth+:SliceWidth] = {SliceWidth{we_i[slice]}};
+      read_mask[slice*SliceWidth+:SliceWidth]  = {SliceWidth{re_i[slice]}};
     end
   end
 
 `ifdef ESN_ASAP7_RAMS
-  // Macro choice by area, from the register files of the ASAP7 platform
+  // Macro choice by area, with whole slices in each macro column
   function automatic int unsigned tiled_area(int unsigned depth, int unsigned width,
                                              int unsigned area);
-    return ((Depth + depth - 1) / depth) * ((Width + width - 1) / width) * area;
+    int unsigned group_slices;
+    int unsigned group_macros;
+    group_slices = SliceWidth <= width ? width / SliceWidth : 1;
+    group_macros = (group_slices * SliceWidth + width - 1) / width;
+    return ((Depth + depth - 1) / depth) * ((Slices + group_slices - 1) / group_slices)
+        * group_macros * area;
   endfunction
 
   localparam int unsigned Area32x46 = tiled_area(32, 46, 82);
@@ -49,23 +56,32 @@ module esn_ram_1r1w #(
   if (UseMacro) begin : gen_macro
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned RowWidth = Rows > 1 ? $clog2(Rows) : 1;
-    localparam int unsigned PaddedWidth = Columns * MacroWidth;
+    localparam int unsigned GroupSlices = SliceWidth <= MacroWidth ? MacroWidth / SliceWidth : 1;
+    localparam int unsigned Groups = (Slices + GroupSlices - 1) / GroupSlices;
+    localparam int unsigned GroupWidth = GroupSlices * SliceWidth;
+    localparam int unsigned GroupMacros = (GroupWidth + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned GroupStorage = GroupMacros * MacroWidth;
+    localparam int unsigned PaddedSlices = Groups * GroupSlices;
+    localparam int unsigned PaddedWidth = Groups * GroupWidth;
 
     logic [MacroAddrWidth-1:0] read_index;
     logic [MacroAddrWidth-1:0] write_index;
-    logic [RowWidth-1:0] read_row;
-    logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] read_row_q;
-    logic [PaddedWidth-1:0] padded_wdata;
-    logic [PaddedWidth-1:0] padded_mask;
-    logic [Rows-1:0][PaddedWidth-1:0] row_rdata;
+    logic [      RowWidth-1:0] read_row;
+    logic [      RowWidth-1:0] write_row;
+    logic [  PaddedSlices-1:0] padded_re;
+    logic [  PaddedSlices-1:0] padded_we;
+    logic [   PaddedWidth-1:0] padded_wdata;
+    logic [   PaddedWidth-1:0] padded_mask;
+    logic [   PaddedWidth-1:0] padded_rdata;
 
     assign read_index   = MacroAddrWidth'(raddr_i);
     assign write_index  = MacroAddrWidth'(waddr_i);
+    assign padded_re    = PaddedSlices'(re_i);
+    assign padded_we    = PaddedSlices'(we_i);
     assign padded_wdata = PaddedWidth'(wdata_i);
     assign padded_mask  = PaddedWidth'(write_mask);
+    assign rdata_o      = padded_rdata[Width-1:0];
 
     if (Rows > 1) begin : gen_rows
       assign read_row  = raddr_i[AddrWidth-1:MacroAddrWidth];
@@ -75,60 +91,74 @@ module esn_ram_1r1w #(
       assign write_row = '0;
     end
 
-    always_ff @(posedge clk_i) begin
-      if (re_i != '0) begin
-        read_row_q <= read_row;
+    for (genvar group = 0; group < Groups; group++) begin : gen_group
+      logic                                      read_group;
+      logic                                      write_group;
+      logic [    RowWidth-1:0]                   read_row_q;
+      logic [GroupStorage-1:0]                   group_wdata;
+      logic [GroupStorage-1:0]                   group_mask;
+      logic [        Rows-1:0][GroupStorage-1:0] row_rdata;
+
+      assign read_group  = padded_re[group*GroupSlices+:GroupSlices] != '0;
+      assign write_group = padded_we[group*GroupSlices+:GroupSlices] != '0;
+      assign group_wdata = GroupStorage'(padded_wdata[group*GroupWidth+:GroupWidth]);
+      assign group_mask  = GroupStorage'(padded_mask[group*GroupWidth+:GroupWidth]);
+
+      always_ff @(posedge clk_i) begin
+        if (read_group) begin
+          read_row_q <= read_row;
+        end
       end
-    end
 
-    assign rdata_o = row_rdata[read_row_q][Width-1:0];
+      assign padded_rdata[group*GroupWidth+:GroupWidth] = row_rdata[read_row_q][GroupWidth-1:0];
 
-    for (genvar row = 0; row < Rows; row++) begin : gen_row
-      logic read_enable;
-      logic write_enable;
+      for (genvar row = 0; row < Rows; row++) begin : gen_row
+        logic read_enable;
+        logic write_enable;
 
-      assign read_enable  = re_i != '0 && read_row == RowWidth'(row);
-      assign write_enable = we_i != '0 && write_row == RowWidth'(row);
+        assign read_enable  = read_group && read_row == RowWidth'(row);
+        assign write_enable = write_group && write_row == RowWidth'(row);
 
-      for (genvar column = 0; column < Columns; column++) begin : gen_column
-        localparam int unsigned Lsb = column * MacroWidth;
+        for (genvar column = 0; column < GroupMacros; column++) begin : gen_column
+          localparam int unsigned Lsb = column * MacroWidth;
 
-        if (MacroDepth == 32) begin : gen_32x46
-          fakeregfile_32x46 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (read_enable),
-              .raddr_in (read_index),
-              .rdata_out(row_rdata[row][Lsb+:MacroWidth]),
-              .wclk     (clk_i),
-              .wen_in   (write_enable),
-              .waddr_in (write_index),
-              .wdata_in (padded_wdata[Lsb+:MacroWidth]),
-              .wmask_in (padded_mask[Lsb+:MacroWidth])
-          );
-        end else if (MacroDepth == 64) begin : gen_64x64
-          fakeregfile_64x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (read_enable),
-              .raddr_in (read_index),
-              .rdata_out(row_rdata[row][Lsb+:MacroWidth]),
-              .wclk     (clk_i),
-              .wen_in   (write_enable),
-              .waddr_in (write_index),
-              .wdata_in (padded_wdata[Lsb+:MacroWidth]),
-              .wmask_in (padded_mask[Lsb+:MacroWidth])
-          );
-        end else begin : gen_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (read_enable),
-              .raddr_in (read_index),
-              .rdata_out(row_rdata[row][Lsb+:MacroWidth]),
-              .wclk     (clk_i),
-              .wen_in   (write_enable),
-              .waddr_in (write_index),
-              .wdata_in (padded_wdata[Lsb+:MacroWidth]),
-              .wmask_in (padded_mask[Lsb+:MacroWidth])
-          );
+          if (MacroDepth == 32) begin : gen_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (read_index),
+                .rdata_out(row_rdata[row][Lsb+:MacroWidth]),
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (write_index),
+                .wdata_in (group_wdata[Lsb+:MacroWidth]),
+                .wmask_in (group_mask[Lsb+:MacroWidth])
+            );
+          end else if (MacroDepth == 64) begin : gen_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (read_index),
+                .rdata_out(row_rdata[row][Lsb+:MacroWidth]),
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (write_index),
+                .wdata_in (group_wdata[Lsb+:MacroWidth]),
+                .wmask_in (group_mask[Lsb+:MacroWidth])
+            );
+          end else begin : gen_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (read_index),
+                .rdata_out(row_rdata[row][Lsb+:MacroWidth]),
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (write_index),
+                .wdata_in (group_wdata[Lsb+:MacroWidth]),
+                .wmask_in (group_mask[Lsb+:MacroWidth])
+            );
+          end
         end
       end
     end
@@ -138,7 +168,7 @@ module esn_ram_1r1w #(
         mem_q[waddr_i] <= (mem_q[waddr_i] & ~write_mask) | (wdata_i & write_mask);
       end
       if (re_i != '0) begin
-        rdata_o <= mem_q[raddr_i];
+        rdata_o <= (rdata_o & ~read_mask) | (mem_q[raddr_i] & read_mask);
       end
     end
   end

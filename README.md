@@ -86,7 +86,7 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 
 | Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
 |---|---|---|---|---|
-| `esn_spu` | 355,809 | 108 | -349 ps | `make synth-esn_spu` |
+| `esn_spu` | 355,809 | 108 | -349 ps | `make synth-esn_spu`, run before the psum RAM columns were aligned to lanes (140 macros now, not rerun) |
 | `esn_group` | not run to the end | | | `make synth-esn_group` |
 
 ## Known issues
