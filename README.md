@@ -122,10 +122,18 @@ information (0.5 of the output lanes retained in every case):
 
 At 95% and 99% sparsity the pair change takes 13% and 39% of SPU cycles.
 
+`make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
+OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
+paths at the slow corner (WC) for one 533 MHz clock. `make synth-<module>`
+runs one module, for example `make synth-esn_mem` for the whole design.
+`syn/` holds the flow configuration, the constraints and the report script.
+The slack is taken after synthesis with the drivers sized as the floorplan
+step would size them, and with no wires. There is no `make pnr` target so far.
 
-Synthesis, timing and layout have not been run on the whole design yet, and
-there is no `make synth` or `make pnr` target so far. `syn/` holds the ASAP7
-flow configuration, the constraints and a timing report script.
+| Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
+|---|---|---|---|---|
+| `esn_spu` | 355,809 | 108 | -349 ps | `make synth-esn_spu`, run before the psum RAM columns were aligned to lanes (140 macros now, not rerun) |
+| `esn_group` | not run to the end | | | `make synth-esn_group` |
 
 ## Known issues
 
