@@ -16,11 +16,10 @@ ifeq ($(MAKELEVEL)$(filter clean,$(MAKECMDGOALS)),0)
 MAKEFLAGS += -j$(JOBS)
 endif
 
-# Shipped tops, each with its file list rtl/<top>.f
+# Shipped tops: each is the core's file list rtl/esn_core.f and its own rtl/<top>.f
 TOPS := esn_mem esn_sensor
 
-RTL_MEM := $(shell sed -e 's/\#.*//' rtl/esn_mem.f)
-TOP_FILES = $$(sed -e 's/\#.*//' rtl/$*.f)
+TOP_FILES = $$(sed -e 's/\#.*//' rtl/esn_core.f rtl/$*.f)
 TOP_LIST = @test -f rtl/$*.f || { echo "$@: file list rtl/$*.f not found"; exit 1; }
 
 # Unit testbenches build with one compile job each, because several build at once

@@ -4,7 +4,7 @@ export DESIGN_NAME ?= $(SYN_TOP)
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export ESN_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES = $(wildcard $(addprefix $(ESN_ROOT)/,$(shell sed -e 's/\#.*//' $(ESN_ROOT)/rtl/esn_mem.f)))
+export VERILOG_FILES = $(wildcard $(addprefix $(ESN_ROOT)/,$(shell sed -e 's/\#.*//' $(ESN_ROOT)/rtl/esn_core.f $(ESN_ROOT)/rtl/esn_mem.f)))
 export SDC_FILE = $(ESN_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

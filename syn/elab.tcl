@@ -1,8 +1,8 @@
-# Elaboration check of one shipped top (ESN_TOP): it must read, and have no latch, logic loop or bad driver
+# Elaboration check of one shipped top (ESN_TOP, the core's files and its own): it must read, and have no latch, logic loop or bad driver
 yosys -import
 
 set top $::env(ESN_TOP)
-read_slang -f rtl/$top.f --top $top
+read_slang -f rtl/esn_core.f -f rtl/$top.f --top $top
 hierarchy -check -top $top
 yosys proc
 opt_clean

@@ -64,7 +64,9 @@ IF_HEAD = re.compile(r"^(end else if|if) \(")
 
 
 def rtl_sources():
-    listed = (ROOT / "rtl" / "esn_mem.f").read_text().split("\n")
+    listed = []
+    for name in ("esn_core.f", "esn_mem.f", "esn_sensor.f"):
+        listed += (ROOT / "rtl" / name).read_text().split("\n")
     return [name for name in (line.split("#")[0].strip() for line in listed) if name]
 
 

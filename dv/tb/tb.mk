@@ -6,7 +6,7 @@ TB_LOGS := $(TB_BUILD)/logs
 TB_BIN := $(TB_BUILD)/tb_esn_mem
 TB_SRCS := $(TB_DIR)/esn_tb_pkg.sv $(TB_DIR)/esn_axi_mem.sv $(TB_DIR)/esn_axi_chk.sv \
   $(TB_DIR)/esn_perf_mon.sv $(TB_DIR)/tb_esn_mem.sv
-TB_RTL ?= $(shell sed -e 's/\#.*//' rtl/esn_mem.f) $(wildcard rtl/checkers/*.sv)
+TB_RTL ?= $(shell sed -e 's/\#.*//' rtl/esn_core.f rtl/esn_mem.f) $(wildcard rtl/checkers/*.sv)
 # The generated model is large. -fno-inline keeps one copy of the code of each module, and
 # Verilator's own -Os suits the suite best on two cores: the build takes about 6 minutes and
 # the default list 2.5 minutes, where -O0 builds in 4 minutes but runs the list in 13.
