@@ -9,23 +9,29 @@ contexts in flight. The dataflow follows "SparseForge: Beyond Spike Sparsity
 toward Hardware-Exploitable Neuron Pruning for Efficient SNN Acceleration"
 (Sections IV and V).
 
+Two tops are shipped. `esn_mem` is the engine alone, memory to memory.
+`esn_sensor` adds the event binner `esn_binner`, which takes address events
+from the sensor on an AXI4-Stream slave, bins them into timestep windows,
+writes them as the first layer's input spikes, starts the layer chain after T
+windows and sends the classifier layer's spike counts out on a second stream.
+
 ```
-            APB                                   AXI4 master (128-bit)
-             |                                             |
-   +---------v---------------------------------------------v-----------+
-   | esn_regs    esn_seq --- esn_sched            esn_dma (16 reads)   |
-   |               |  descriptors, tiles, batches    |                 |
-   |               v                                 v                 |
-   |   esn_mbuf (masks)   esn_sbuf (2,560-beat ring)   esn_wfetch x4   |
-   |        |                   |                         |            |
-   |   +----v-------------------v-------------------------v--------+   |
-   |   | esn_group x4                                             |   |
-   |   |  esn_spu x2: fetch -> 8 gap decoders -> launch (3/cycle)  |   |
-   |   |              -> im2col x3 -> mask filter -> accumulator   |   |
-   |   |              (4 context banks x 4 sub-banks of psums)     |   |
-   |   |  esn_commit (SPU 0 + SPU 1) -> esn_neuron -> encoder      |   |
-   |   +-----------------------------------------------------------+   |
-   +-------------------------------------------------------------------+
+   AXI4-Stream events (esn_sensor)          APB           AXI4 master (128-bit)
+        |                                    |                       |
+   +----v-----------+   +--------------------v-----------------------v-------+
+   | esn_binner     |   | esn_regs    esn_seq --- esn_sched   esn_dma         |
+   |  intake        |   |               |  descriptors, tiles, batches        |
+   |  2 bitmaps     +--->               v                                     |
+   |  scan -> gap   |   |   esn_mbuf (masks)  esn_sbuf (ring)  esn_wfetch x4  |
+   |  encoder       |   |        |                |                 |         |
+   |  region sets   |   |   +----v----------------v-----------------v------+  |
+   |  class counts  <---+   | esn_group x4                                 |  |
+   +----+-----------+   |   |  esn_spu x2: fetch -> 8 gap decoders ->      |  |
+        |               |   |    launch (3/cycle) -> im2col x3 ->          |  |
+        v               |   |    mask filter -> accumulator (psum banks)   |  |
+   AXI4-Stream class    |   |  esn_commit -> esn_neuron -> gap encoder     |  |
+   counts (esn_sensor)  |   +----------------------------------------------+  |
+                        +------------------------------ esn_core -------------+
 ```
 
 ## Features
@@ -47,6 +53,11 @@ toward Hardware-Exploitable Neuron Pruning for Efficient SNN Acceleration"
   written on request.
 - Descriptor checks, AXI error and abort handling through one flush, and
   performance counters over APB.
+- In `esn_sensor`: 64-bit address events and time markers with 32-bit
+  microsecond timestamps compared modulo 2^32, two 128 x 128 x 2 bitmaps
+  closed by window length or idle timeout, backwards and out-of-range words
+  dropped and counted, two input region sets so binning overlaps inference,
+  chain starts after T windows and class spike counts on a stream.
 
 The register map, memory formats and error behaviour are in
 `doc/interface.rst`, the design in `doc/microarchitecture.rst`, the review
@@ -61,16 +72,16 @@ The test command is
 
 `.ci/run` installs what is missing and runs it. `make test` runs every unit
 testbench (`make unit-<name>`), the reference model's own checks
-(`make model-check`, including the NumPy cross-check) and the top-level list
-(`make test-top`); `make test-top-long` holds the longer runs. Simulation is
-Verilator 5.052 with assertions on and random initial flop and RAM contents;
-lint is Verilator `-Wall` and slang, and `make elab` reads the design in Yosys
-and checks for latches, logic loops and bad drivers. Both check every top
-listed in `TOPS` in the Makefile, and a top without its file list fails
-them. `JOBS` sets the parallelism: independent goals and the parts of
-`make test` run side by side in `JOBS` slots, so the unit testbenches build
-and run while the top-level testbench builds, and the top-level tests run
-`JOBS` at a time. Each part prints its own summary line.
+(`make model-check`, including the NumPy cross-checks of the layer and binner
+models), the `esn_mem` top-level list (`make test-top`) and the `esn_sensor`
+list (`make test-sensor`); `make test-top-long` and `make test-sensor-long`
+hold the longer runs. Simulation is Verilator 5.052 with assertions on and
+random initial flop and RAM contents. Lint is Verilator `-Wall` and slang, and
+`make elab` reads the design in Yosys and checks for latches, logic loops and
+bad drivers. Both check every top listed in `TOPS` in the Makefile. A top is
+the core's file list `rtl/esn_core.f` followed by its own `rtl/<top>.f`.
+`JOBS` sets the parallelism: independent goals and the parts of `make test`
+run side by side in `JOBS` slots, and each part prints its own summary line.
 
 `make mutants` runs the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv`, each on a copy of the sources, against the unit
