@@ -109,6 +109,12 @@ assertions in bound checker modules and are on in every simulation:
   checkers),
 * a pruned lane never touches its buffer (accumulator checker).
 
+Every checker is bound in one place, ``rtl/checkers/esn_bind.sv``. Each
+testbench whose modules have checkers compiles that file together with the
+checker modules it needs, so a unit runs the same checkers with the same
+connections as the full design. A bind whose target module is not compiled
+is ignored.
+
 Mutants
 -------
 

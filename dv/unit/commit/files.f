@@ -4,3 +4,5 @@ rtl/esn_fifo.sv
 rtl/checkers/esn_ram_1r1w_chk.sv
 rtl/checkers/esn_commit_chk.sv
 rtl/esn_commit.sv
+rtl/checkers/esn_fifo_chk.sv
+rtl/checkers/esn_bind.sv

@@ -56,34 +56,7 @@ module tb_commit;
       .commit_idle_o             (idle)
   );
 
-  bind esn_commit esn_commit_chk u_commit_chk (
-      .clk_i                     (clk_i),
-      .rst_ni                    (rst_ni),
-      .core_all_clear_i          (core_all_clear_i),
-      .sched_group_commit_valid_i(sched_group_commit_valid_i),
-      .sched_group_commit_slot_i (sched_group_commit_slot_i),
-      .group_sched_commit_done_o (group_sched_commit_done_o),
-      .group_spu_commit_valid_o  (group_spu_commit_valid_o),
-      .commit_busy_i             (state_q != CommitIdle),
-      .commit_neuron_valid_o     (commit_neuron_valid_o),
-      .neuron_commit_ready_i     (neuron_commit_ready_i),
-      .commit_neuron_row_valid_o (commit_neuron_row_valid_o),
-      .commit_neuron_ctx_first_o (commit_neuron_ctx_first_o),
-      .commit_neuron_ctx_last_o  (commit_neuron_ctx_last_o),
-      .commit_neuron_row_o       (commit_neuron_row_o),
-      .fifo_count_i              (fifo_count),
-      .inflight_i                (inflight)
-  );
-  bind esn_ram_1r1w esn_ram_1r1w_chk #(
-      .Depth (Depth),
-      .Slices(Slices)
-  ) u_ram_chk (
-      .clk_i  (clk_i),
-      .re_i   (re_i),
-      .raddr_i(raddr_i),
-      .we_i   (we_i),
-      .waddr_i(waddr_i)
-  );
+  esn_bind u_bind ();
 
   int errors = 0;
   longint cycle = 0;

@@ -5,3 +5,5 @@ rtl/esn_gap_spike_finder.sv
 rtl/esn_gap_row_encoder.sv
 rtl/esn_gap_writer.sv
 rtl/esn_gap_encoder.sv
+rtl/checkers/esn_fifo_chk.sv
+rtl/checkers/esn_bind.sv

@@ -60,27 +60,7 @@ module tb_encoder;
       .encoder_idle_o            (idle)
   );
 
-  bind esn_gap_encoder esn_gap_encoder_chk u_gap_encoder_chk (
-      .clk_i                     (clk_i),
-      .rst_ni                    (rst_ni),
-      .core_all_clear_i          (core_all_clear_i),
-      .neuron_encoder_valid_i    (neuron_encoder_valid_i),
-      .encoder_neuron_ready_o    (encoder_neuron_ready_o),
-      .neuron_encoder_ctx_first_i(neuron_encoder_ctx_first_i),
-      .collect_idle_i            (state_q == CollectIdle),
-      .encoder_dma_req_valid_o   (encoder_dma_req_valid_o),
-      .dma_encoder_req_ready_i   (dma_encoder_req_ready_i),
-      .encoder_dma_req_o         (encoder_dma_req_o),
-      .encoder_dma_data_valid_o  (encoder_dma_data_valid_o),
-      .dma_encoder_data_ready_i  (dma_encoder_data_ready_i),
-      .encoder_dma_data_o        (encoder_dma_data_o),
-      .full_i                    (full_q),
-      .release_i                 (release_row),
-      .beat_count_i              (beat_count),
-      .beat_pop_i                (beat_pop),
-      .record_valid_i            (record_valid),
-      .record_pop_i              (record_pop)
-  );
+  esn_bind u_bind ();
 
   int errors = 0;
   longint cycle = 0;

@@ -52,21 +52,7 @@ module tb_fifo;
     assign count[f] = 4'(fifo_count);
   end
 
-  bind esn_fifo esn_fifo_chk #(
-      .Depth(Depth),
-      .Width($bits(entry_t))
-  ) u_fifo_chk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .push_i     (push_i),
-      .push_data_i(push_data_i),
-      .pop_i      (pop_i),
-      .valid_o    (valid_o),
-      .head_o     (head_o),
-      .full_o     (full_o),
-      .count_o    (count_o)
-  );
+  esn_bind u_bind ();
 
   initial begin
     clk = 1'b0;

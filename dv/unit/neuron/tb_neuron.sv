@@ -82,43 +82,7 @@ module tb_neuron;
       .neuron_idle_o                   (idle)
   );
 
-  bind esn_neuron esn_neuron_chk u_neuron_chk (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .core_all_clear_i(core_all_clear_i),
-      .update_valid_i(accept && commit_neuron_row_valid_i),
-      .read_valid_i(accept && read_membrane),
-      .update_ordinal_i(commit_neuron_row_i.ordinal),
-      .write_valid_i(fire_valid && fire_tag.row_valid),
-      .write_ordinal_i(fire_tag.row.ordinal),
-      .write_timestep_i(fire_tag.timestep),
-      .write_first_timestep_i(fire_tag.first_timestep),
-      .encoder_valid_i(neuron_encoder_valid_o),
-      .encoder_ready_i(encoder_neuron_ready_i),
-      .encoder_payload_i({
-        1'b0,
-        neuron_encoder_row_valid_o,
-        neuron_encoder_ctx_first_o,
-        neuron_encoder_ctx_last_o,
-        neuron_encoder_spike_o
-      }),
-      .req_valid_i({neuron_dma_count_req_valid_o, neuron_dma_membrane_req_valid_o}),
-      .req_ready_i({dma_neuron_count_req_ready_i, dma_neuron_membrane_req_ready_i}),
-      .req_i({neuron_dma_count_req_o, neuron_dma_membrane_req_o}),
-      .data_valid_i({neuron_dma_count_data_valid_o, neuron_dma_membrane_data_valid_o}),
-      .data_ready_i({dma_neuron_count_data_ready_i, dma_neuron_membrane_data_ready_i}),
-      .data_i({neuron_dma_count_data_o, neuron_dma_membrane_data_o})
-  );
-  bind esn_ram_1r1w esn_ram_1r1w_chk #(
-      .Depth (Depth),
-      .Slices(Slices)
-  ) u_ram_chk (
-      .clk_i  (clk_i),
-      .re_i   (re_i),
-      .raddr_i(raddr_i),
-      .we_i   (we_i),
-      .waddr_i(waddr_i)
-  );
+  esn_bind u_bind ();
 
   int errors = 0;
   longint cycle = 0;

@@ -5,3 +5,4 @@ rtl/esn_tile_issuer.sv
 rtl/esn_seq.sv
 rtl/checkers/esn_ram_1r1w_chk.sv
 rtl/checkers/esn_seq_chk.sv
+rtl/checkers/esn_bind.sv

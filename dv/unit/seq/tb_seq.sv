@@ -111,36 +111,7 @@ module tb_seq;
       .group_seq_idle_i        (group_idle)
   );
 
-  bind esn_seq esn_seq_chk u_seq_chk (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .regs_seq_start_i        (regs_seq_start_i),
-      .seq_regs_busy_o         (seq_regs_busy_o),
-      .seq_regs_flushing_o     (seq_regs_flushing_o),
-      .seq_regs_done_o         (seq_regs_done_o),
-      .seq_regs_error_o        (seq_regs_error_o),
-      .seq_regs_error_code_o   (seq_regs_error_code_o),
-      .seq_regs_layer_done_o   (seq_regs_layer_done_o),
-      .seq_dma_flush_o         (seq_dma_flush_o),
-      .dma_seq_idle_i          (dma_seq_idle_i),
-      .seq_all_clear_o         (seq_all_clear_o),
-      .seq_all_cfg_o           (seq_all_cfg_o),
-      .seq_dma_read_req_valid_o(seq_dma_read_req_valid_o),
-      .dma_seq_read_req_ready_i(dma_seq_read_req_ready_i),
-      .seq_dma_read_req_o      (seq_dma_read_req_o),
-      .seq_mbuf_load_valid_o   (seq_mbuf_load_valid_o),
-      .mbuf_seq_load_ready_i   (mbuf_seq_load_ready_i),
-      .seq_mbuf_load_o         (seq_mbuf_load_o),
-      .seq_sbuf_load_valid_o   (seq_sbuf_load_valid_o),
-      .sbuf_seq_load_ready_i   (sbuf_seq_load_ready_i),
-      .seq_sbuf_load_o         (seq_sbuf_load_o),
-      .seq_wfetch_cmd_valid_o  (seq_wfetch_cmd_valid_o),
-      .wfetch_seq_cmd_ready_i  (wfetch_seq_cmd_ready_i),
-      .seq_wfetch_cmd_o        (seq_wfetch_cmd_o),
-      .seq_sched_alloc_valid_o (seq_sched_alloc_valid_o),
-      .sched_seq_alloc_ready_i (sched_seq_alloc_ready_i),
-      .seq_sched_alloc_job_o   (seq_sched_alloc_job_o)
-  );
+  esn_bind u_bind ();
 
   initial begin
     clk = 1'b0;
