@@ -31,17 +31,13 @@ module esn_dma_read
     output logic                          m_axi_rready_o
 );
 
-  localparam logic [1:0] AxiRespSlvErr = 2'b10;
-  localparam logic [1:0] AxiRespDecErr = 2'b11;
   localparam int unsigned ClientWidth = $clog2(NumReadClients);
-  localparam int unsigned BurstWidth = $clog2(MaxBurstBeats) + 1;
   localparam int unsigned BeatCountWidth = $clog2(MaxBurstBeats);
   localparam int unsigned OutstandingWidth = $clog2(MaxReadsOutstanding) + 1;
   localparam int unsigned WeightOutstandingWidth = $clog2(MaxWeightReadsOutstanding) + 1;
   localparam int unsigned FirstWeightClient = int'(RdWeight0);
 
   typedef logic [ClientWidth-1:0] client_t;
-  typedef logic [BurstWidth-1:0] burst_beats_t;
   typedef logic [DmaLenWidth-1:0] beats_t;
 
   typedef struct packed {
@@ -50,15 +46,6 @@ module esn_dma_read
     logic [BeatCountWidth-1:0] last_beat;
     addr_t addr;
   } route_t;
-
-  // A burst ends at 16 beats, at the end of the request or at the 4 KB page end
-  function automatic burst_beats_t burst_beats(logic [7:0] page_beat, beats_t beats_left);
-    burst_beats_t page_left;
-    page_left = (page_beat[7:4] == 4'hF) ? burst_beats_t'(MaxBurstBeats) - burst_beats_t'(page_beat[3:0])
-                                         : burst_beats_t'(MaxBurstBeats);
-    if (beats_left < beats_t'(page_left)) return burst_beats_t'(beats_left);
-    return page_left;
-  endfunction
 
   function automatic logic is_weight_client(int unsigned client);
     return client >= FirstWeightClient;
@@ -262,7 +249,7 @@ module esn_dma_read
     end else begin
       r_valid_s1 <= r_beat_s0;
       if (r_beat_s0) begin
-        r_error_s1  <= m_axi_rresp_i == AxiRespSlvErr || m_axi_rresp_i == AxiRespDecErr;
+        r_error_s1  <= axi_resp_error(m_axi_rresp_i);
         r_last_s1   <= r_burst_end_s0 && route_head.request_last;
         r_client_s1 <= route_head.client;
         r_addr_s1   <= route_head.addr;

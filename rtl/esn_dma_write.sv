@@ -37,10 +37,7 @@ module esn_dma_write
     output logic                             m_axi_bready_o
 );
 
-  localparam logic [1:0] AxiRespSlvErr = 2'b10;
-  localparam logic [1:0] AxiRespDecErr = 2'b11;
   localparam int unsigned ClientWidth = $clog2(NumWriteClients);
-  localparam int unsigned BurstWidth = $clog2(MaxBurstBeats) + 1;
   localparam int unsigned BeatCountWidth = $clog2(MaxBurstBeats);
   localparam int unsigned BufferBeats = 2 * MaxBurstBeats;
   localparam int unsigned BufferWidth = $clog2(BufferBeats);
@@ -53,7 +50,6 @@ module esn_dma_write
   localparam int unsigned EntryWidth = BeatWidth + BeatBytes;
 
   typedef logic [ClientWidth-1:0] client_t;
-  typedef logic [BurstWidth-1:0] burst_beats_t;
   typedef logic [DmaLenWidth-1:0] beats_t;
   typedef logic [BufferWidth-1:0] buffer_ptr_t;
 
@@ -72,14 +68,6 @@ module esn_dma_write
     strb_t strb;
     beat_t data;
   } entry_t;
-
-  function automatic burst_beats_t burst_beats(logic [7:0] page_beat, beats_t beats_left);
-    burst_beats_t page_left;
-    page_left = (page_beat[7:4] == 4'hF) ? burst_beats_t'(MaxBurstBeats) - burst_beats_t'(page_beat[3:0])
-                                         : burst_beats_t'(MaxBurstBeats);
-    if (beats_left < beats_t'(page_left)) return burst_beats_t'(beats_left);
-    return page_left;
-  endfunction
 
   client_t priority_q;
   logic grant_valid_s0;
@@ -396,7 +384,7 @@ module esn_dma_write
   end
 
   assign m_axi_bready_o = b_ready_q;
-  assign write_error_o = b_beat_s0 && (m_axi_bresp_i == AxiRespSlvErr || m_axi_bresp_i == AxiRespDecErr);
+  assign write_error_o = b_beat_s0 && axi_resp_error(m_axi_bresp_i);
   assign write_error_addr_o = b_head.addr;
   assign write_binner_done_o = b_beat_s0 && b_head.binner_last;
 

@@ -66,6 +66,7 @@ package esn_pkg;
   localparam int unsigned RegionOffsetWidth = 24;
   localparam int unsigned DmaLenWidth = 12;
   localparam int unsigned MaxBurstBeats = 16;
+  localparam int unsigned BurstBeatsWidth = $clog2(MaxBurstBeats) + 1;
   localparam int unsigned MaxReadsOutstanding = 16;
   localparam int unsigned MaxWeightReadsOutstanding = 12;
   localparam int unsigned DescriptorBeats = 8;
@@ -321,6 +322,11 @@ package esn_pkg;
     logic  last;
   } dma_wdata_t;
 
+  typedef logic [BurstBeatsWidth-1:0] burst_beats_t;
+
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
+
   // Read clients, in arbitration priority order
   typedef enum logic [2:0] {
     RdDescriptor = 3'd0,
@@ -370,6 +376,21 @@ package esn_pkg;
     if (sum > $signed({2'b00, {(PsumWidth - 1) {1'b1}}})) return {1'b0, {(PsumWidth - 1) {1'b1}}};
     if (sum < $signed({2'b11, {(PsumWidth - 1) {1'b0}}})) return {1'b1, {(PsumWidth - 1) {1'b0}}};
     return sum[PsumWidth-1:0];
+  endfunction
+
+  // A burst ends at 16 beats, at the end of the request or at the 4 KB page end
+  function automatic burst_beats_t burst_beats(logic [7:0] page_beat,
+                                               logic [DmaLenWidth-1:0] beats_left);
+    burst_beats_t page_left;
+    page_left = (page_beat[7:4] == 4'hF) ?
+        burst_beats_t'(MaxBurstBeats) - burst_beats_t'(page_beat[3:0]) :
+        burst_beats_t'(MaxBurstBeats);
+    if (beats_left < DmaLenWidth'(page_left)) return burst_beats_t'(beats_left);
+    return page_left;
+  endfunction
+
+  function automatic logic axi_resp_error(logic [1:0] resp);
+    return resp == AxiRespSlvErr || resp == AxiRespDecErr;
   endfunction
 
 endpackage
