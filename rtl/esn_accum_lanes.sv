@@ -117,8 +117,12 @@ module esn_accum_lanes
       s1_bundle_q    <= '0;
       s1_way_valid_q <= '0;
     end else begin
-      s1_bundle_q    <= issue_lanes_bundle_i;
       s1_way_valid_q <= issue_lanes_way_valid_i;
+      if (issue_lanes_bundle_i.valid) begin
+        s1_bundle_q <= issue_lanes_bundle_i;
+      end else begin
+        s1_bundle_q.valid <= 1'b0;
+      end
     end
   end
 
@@ -184,9 +188,13 @@ module esn_accum_lanes
       s2_way_valid_q <= '0;
       s2_adds_q      <= '0;
     end else begin
-      s2_bundle_q    <= s1_bundle_q;
       s2_way_valid_q <= s1_way_valid_q;
       s2_adds_q      <= s1_adds;
+      if (s1_bundle_q.valid) begin
+        s2_bundle_q <= s1_bundle_q;
+      end else begin
+        s2_bundle_q.valid <= 1'b0;
+      end
     end
   end
 
@@ -260,8 +268,12 @@ module esn_accum_lanes
       s3_bundle_q    <= '0;
       s3_way_valid_q <= '0;
     end else begin
-      s3_bundle_q    <= s2_bundle_q;
       s3_way_valid_q <= s2_way_valid_q;
+      if (s2_bundle_q.valid) begin
+        s3_bundle_q <= s2_bundle_q;
+      end else begin
+        s3_bundle_q.valid <= 1'b0;
+      end
     end
   end
 
@@ -299,8 +311,12 @@ module esn_accum_lanes
       s4_bundle_q    <= '0;
       s4_way_valid_q <= '0;
     end else begin
-      s4_bundle_q    <= s3_bundle_q;
       s4_way_valid_q <= s3_way_valid_q;
+      if (s3_bundle_q.valid) begin
+        s4_bundle_q <= s3_bundle_q;
+      end else begin
+        s4_bundle_q.valid <= 1'b0;
+      end
     end
   end
 
@@ -372,8 +388,10 @@ module esn_accum_lanes
       done_q      <= 1'b0;
       done_slot_q <= '0;
     end else begin
-      done_q      <= s4_bundle_q.valid && s4_bundle_q.pair_end && s4_bundle_q.ctx_end;
-      done_slot_q <= s4_bundle_q.ctx_slot;
+      done_q <= s4_bundle_q.valid && s4_bundle_q.pair_end && s4_bundle_q.ctx_end;
+      if (s4_bundle_q.valid && s4_bundle_q.pair_end && s4_bundle_q.ctx_end) begin
+        done_slot_q <= s4_bundle_q.ctx_slot;
+      end
     end
   end
 

@@ -71,8 +71,10 @@ module esn_mask_filter
       entry_valid_q <= 1'b0;
     end else begin
       start_q       <= mbuf_filter_tile_start_i;
-      start_slot_q  <= mbuf_filter_tile_slot_i;
       entry_valid_q <= mbuf_filter_entry_valid_i;
+      if (mbuf_filter_tile_start_i) begin
+        start_slot_q <= mbuf_filter_tile_slot_i;
+      end
     end
   end
 

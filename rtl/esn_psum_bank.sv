@@ -154,7 +154,9 @@ module esn_psum_bank
   ctx_slot_t accum_read_ctx_q;
 
   always_ff @(posedge clk_i) begin
-    accum_read_ctx_q <= accum_read_ctx_i;
+    if (accum_read_enable_i != '0) begin
+      accum_read_ctx_q <= accum_read_ctx_i;
+    end
   end
 
   always_comb begin
