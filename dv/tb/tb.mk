@@ -7,11 +7,13 @@ TB_BIN := $(TB_BUILD)/tb_esn_mem
 TB_SRCS := $(TB_DIR)/esn_tb_pkg.sv $(TB_DIR)/esn_axi_mem.sv $(TB_DIR)/esn_axi_chk.sv \
   $(TB_DIR)/esn_perf_mon.sv $(TB_DIR)/tb_esn_mem.sv
 TB_RTL ?= $(shell sed -e 's/\#.*//' rtl/esn_core.f rtl/esn_mem.f) $(wildcard rtl/checkers/*.sv)
-# The generated model is large. -fno-inline keeps one copy of the code of each module, and
-# Verilator's own -Os suits the suite best on two cores: the build takes about 6 minutes and
-# the default list 2.5 minutes, where -O0 builds in 4 minutes but runs the list in 13.
+# The generated model is large, and most of its C++ is specialized per instance. The
+# evaluation code is compiled with -O1 instead of Verilator's default -Os, which cuts its
+# compile time by a third for about the same run time. -O0 builds faster still but runs the
+# default list five times slower. Initialization code stays unoptimized, as by default.
 TB_VFLAGS := --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-  -Wno-style --x-assign unique --x-initial unique -fno-inline -Irtl -Iinclude
+  -Wno-style --x-assign unique --x-initial unique -fno-inline -MAKEFLAGS OPT_FAST=-O1 \
+  -Irtl -Iinclude
 TB_RUNFLAGS := +verilator+rand+reset+2
 
 # The C side is C99, so it is compiled with its own flags and linked in as a library

@@ -72,6 +72,27 @@ them. `JOBS` sets the parallelism: independent goals and the parts of
 and run while the top-level testbench builds, and the top-level tests run
 `JOBS` at a time. Each part prints its own summary line.
 
+Most of the time of `make test` goes into the two top-level testbench
+builds. One build of the `esn_mem` testbench (`make tb-build` with `JOBS=2`,
+on a shared machine with a load average of about 20) spent 131 s in
+Verilator's conversion and 618 s compiling C++. Verilator wrote 553 files
+(97 MB) and compiles them as one unit of evaluation code and one of
+initialization code per job. Nearly 90% of the C++ is specialized per
+instance, because Verilator substitutes the signals that drive an
+instance's inputs into its code, so each of the 64 gap decoders gets its own
+copy. The evaluation units take most of the compile time, and we now
+compile them with `-O1` instead of Verilator's default `-Os`. Both settings
+were measured on that build by recompiling only the evaluation units and
+linking, through the build folder's own makefile:
+
+| Evaluation code | Compile CPU time | Compile wall time | CPU time of `tb-top_smoke`, `tb-top_k3`, `tb-top_abort` |
+|---|---|---|---|
+| `-Os` | 333 s | 12.7 min | 1.3 s, 21.8 s, 8.7 s |
+| `-O1` | 224 s | 6.9 min | 1.5 s, 23.7 s, 8.3 s |
+
+The wall times depend on the load of the machine, so only the CPU times
+can be compared. The unit testbenches still build with `-Os`.
+
 `make mutants` runs the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv`, each on a copy of the sources, against the unit
 testbench that should catch it. It is not part of `make test`, and the test
@@ -147,5 +168,5 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
 | `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
-| `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks now running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build: Verilator's conversion of the full design is single-threaded (about 4 minutes here on a loaded machine, 12 during this run), followed by about 390 C++ files. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. |
+| `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build, measured under Building and testing. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. The whole command has not been timed again since the testbench builds moved to `-O1`. |
 | Performance at 99% sparsity is read-bound in the fetch unit | About 0.75 S-Buffer reads per cycle per SPU; the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
