@@ -8,9 +8,9 @@ TB_SRCS := $(TB_DIR)/esn_tb_pkg.sv $(TB_DIR)/esn_axi_mem.sv $(TB_DIR)/esn_axi_ch
   $(TB_DIR)/esn_perf_mon.sv $(TB_DIR)/tb_esn_mem.sv
 TB_RTL ?= $(shell sed -e 's/\#.*//' rtl/esn_core.f rtl/esn_mem.f) $(wildcard rtl/checkers/*.sv)
 # The generated model is large, and most of its C++ is specialized per instance. The
-# evaluation code is compiled with -O1 instead of Verilator's default -Os, which cuts its
-# compile time by a third for about the same run time. -O0 builds faster still but runs the
-# default list five times slower. Initialization code stays unoptimized, as by default.
+# evaluation code is compiled with -O1 instead of Verilator's default -Os, which takes about
+# a fifth less compile time for the same run time (README). -O0 builds faster still but runs
+# the default list five times slower. Initialization code stays unoptimized, as by default.
 TB_VFLAGS := --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps -Wno-fatal -Wno-lint \
   -Wno-style --x-assign unique --x-initial unique -fno-inline -MAKEFLAGS OPT_FAST=-O1 \
   -Irtl -Iinclude

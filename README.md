@@ -81,17 +81,24 @@ initialization code per job. Nearly 90% of the C++ is specialized per
 instance, because Verilator substitutes the signals that drive an
 instance's inputs into its code, so each of the 64 gap decoders gets its own
 copy. The evaluation units take most of the compile time, and we now
-compile them with `-O1` instead of Verilator's default `-Os`. Both settings
-were measured on that build by recompiling only the evaluation units and
-linking, through the build folder's own makefile:
+compile them with `-O1` instead of Verilator's default `-Os`:
 
-| Evaluation code | Compile CPU time | Compile wall time | CPU time of `tb-top_smoke`, `tb-top_k3`, `tb-top_abort` |
-|---|---|---|---|
-| `-Os` | 333 s | 12.7 min | 1.3 s, 21.8 s, 8.7 s |
-| `-O1` | 224 s | 6.9 min | 1.5 s, 23.7 s, 8.3 s |
+| Measurement | `-Os` | `-O1` |
+|---|---|---|
+| One evaluation unit, both settings compiled at the same time, CPU time | 117 s | 93 s |
+| Both evaluation units and their header, recompiled one setting after the other, CPU time | 333 s | 224 s |
+| Full `make tb-build`, C++ stage (wall time) | 618 s | 402 s |
+| Full `make tb-build`, CPU time | 460 s | 462 s |
+| `tb-top_smoke`, `tb-top_k3`, `tb-top_abort`, CPU time | 1.3, 21.8, 8.7 s | 1.2 to 1.5, 19.9 to 23.7, 8.2 to 8.3 s |
 
-The wall times depend on the load of the machine, so only the CPU times
-can be compared. The unit testbenches still build with `-Os`.
+The first two rows recompile parts of one `make tb-build` through the
+makefile that Verilator writes into the build folder. The first row is the
+fair comparison, because both compiles shared one machine load, and it gives
+about 20% less compile time. The two full builds
+ran at different loads (Verilator's conversion alone took 100 s of CPU time
+in one and 141 s in the other), so their totals do not isolate the setting.
+The run times did not change beyond the noise. The unit testbenches still
+build with `-Os`.
 
 `make mutants` runs the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv`, each on a copy of the sources, against the unit
