@@ -1,4 +1,5 @@
 rtl/esn_pkg.sv
+dv/tb/esn_write_sink_pkg.sv
 rtl/esn_fifo.sv
 rtl/checkers/esn_gap_encoder_chk.sv
 rtl/esn_gap_spike_finder.sv

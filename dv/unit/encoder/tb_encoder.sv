@@ -3,6 +3,7 @@
 
 module tb_encoder;
   import esn_pkg::*;
+  import esn_write_sink_pkg::*;
 
   localparam int unsigned GroupIndex = 2;
   localparam int unsigned Seed = 32'h5EED_0002;
@@ -290,8 +291,7 @@ module tb_encoder;
   endtask
 
   // Write client model with random backpressure
-  dma_req_t pending[$];
-  int beat_index = 0;
+  esn_write_sink sink = new();
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -301,34 +301,14 @@ module tb_encoder;
     if (rst_n && req_valid && req_ready) begin
       if (req.beats == 0) fail("request of zero beats");
       if (req.addr[3:0] != 0) fail("unaligned request");
-      pending.push_back(req);
+      sink.take_request(req);
     end
     if (rst_n && data_valid && data_ready) begin
-      if (pending.size() == 0) begin
-        fail("data beat without a request");
-      end else begin
-        int unsigned address;
-        address = pending[0].addr + 16 * beat_index;
-        for (int byte_index = 0; byte_index < 16; byte_index++) begin
-          if (data.strb[byte_index]) begin
-            if (memory.exists(address + byte_index)) begin
-              fail($sformatf("address %h written twice", address + byte_index));
-            end
-            memory[address+byte_index] = data.data[8*byte_index+:8];
-          end
-        end
-        beat_index++;
-        if (data.last != (beat_index == int'(pending[0].beats))) fail("last flag misplaced");
-        if (beat_index == int'(pending[0].beats)) begin
-          void'(pending.pop_front());
-          beat_index = 0;
-        end
-      end
+      string problem;
+      problem = sink.take_beat(data, memory);
+      if (problem != "") fail(problem);
     end
-    if (clear) begin
-      pending.delete();
-      beat_index = 0;
-    end
+    if (clear) sink.clear();
   end
 
   function automatic logic [7:0] read_byte(int unsigned address);
@@ -487,7 +467,7 @@ module tb_encoder;
         if (10 * (cycle - start) > 12 * input_beats)
           fail("encoder does not keep up with the commit");
       end
-      while (!(idle && pending.size() == 0)) @(posedge clk);
+      while (!(idle && sink.pending.size() == 0)) @(posedge clk);
       repeat (5) @(posedge clk);
       check_layer(layer);
     end

@@ -1,4 +1,5 @@
 rtl/esn_pkg.sv
+dv/tb/esn_write_sink_pkg.sv
 rtl/esn_ram_1r1w.sv
 rtl/esn_fifo.sv
 rtl/checkers/esn_ram_1r1w_chk.sv

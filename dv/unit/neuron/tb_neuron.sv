@@ -3,6 +3,7 @@
 
 module tb_neuron;
   import esn_pkg::*;
+  import esn_write_sink_pkg::*;
 
   localparam int unsigned GroupIndex = 1;
   localparam int unsigned Seed = 32'h5EED_0001;
@@ -328,8 +329,8 @@ module tb_neuron;
 
   // Write client models with random backpressure
   for (genvar client = 0; client < 2; client++) begin : g_client
-    dma_req_t pending[$];
-    int beat_index = 0;
+    esn_write_sink sink = new();
+
     always @(posedge clk) begin
       if (rst_n) begin
         req_ready[client]  <= ($urandom_range(99, 0) < ready_percent);
@@ -341,37 +342,14 @@ module tb_neuron;
         end
         if (client == 0 && req[client].beats[0]) fail("odd membrane request");
         if (client == 1 && req[client].beats != 4) fail("count request is not four beats");
-        pending.push_back(req[client]);
+        sink.take_request(req[client]);
       end
       if (rst_n && data_valid[client] && data_ready[client]) begin
-        if (pending.size() == 0) begin
-          fail($sformatf("client %0d data beat without a request", client));
-        end else begin
-          int unsigned address;
-          address = pending[0].addr + 16 * beat_index;
-          for (int byte_index = 0; byte_index < 16; byte_index++) begin
-            if (data[client].strb[byte_index]) begin
-              if (memory.exists(address + byte_index)) begin
-                fail($sformatf("address %h written twice", address + byte_index));
-              end
-              memory[address+byte_index] = data[client].data[8*byte_index+:8];
-            end
-          end
-          beat_index++;
-          if (data[client].last != (beat_index == int'(pending[0].beats))) begin
-            fail($sformatf(
-                 "client %0d last flag on beat %0d of %0d", client, beat_index, pending[0].beats));
-          end
-          if (beat_index == int'(pending[0].beats)) begin
-            void'(pending.pop_front());
-            beat_index = 0;
-          end
-        end
+        string problem;
+        problem = sink.take_beat(data[client], memory);
+        if (problem != "") fail($sformatf("client %0d %s", client, problem));
       end
-      if (clear) begin
-        pending.delete();
-        beat_index = 0;
-      end
+      if (clear) sink.clear();
     end
   end
 
