@@ -3,6 +3,7 @@
 
 module tb_neuron;
   import esn_pkg::*;
+  import esn_write_sink_pkg::*;
 
   localparam int unsigned GroupIndex = 1;
   localparam int unsigned Seed = 32'h5EED_0001;
@@ -82,43 +83,7 @@ module tb_neuron;
       .neuron_idle_o                   (idle)
   );
 
-  bind esn_neuron esn_neuron_chk u_neuron_chk (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .core_all_clear_i(core_all_clear_i),
-      .update_valid_i(accept && commit_neuron_row_valid_i),
-      .read_valid_i(accept && read_membrane),
-      .update_ordinal_i(commit_neuron_row_i.ordinal),
-      .write_valid_i(fire_valid && fire_tag.row_valid),
-      .write_ordinal_i(fire_tag.row.ordinal),
-      .write_timestep_i(fire_tag.timestep),
-      .write_first_timestep_i(fire_tag.first_timestep),
-      .encoder_valid_i(neuron_encoder_valid_o),
-      .encoder_ready_i(encoder_neuron_ready_i),
-      .encoder_payload_i({
-        1'b0,
-        neuron_encoder_row_valid_o,
-        neuron_encoder_ctx_first_o,
-        neuron_encoder_ctx_last_o,
-        neuron_encoder_spike_o
-      }),
-      .req_valid_i({neuron_dma_count_req_valid_o, neuron_dma_membrane_req_valid_o}),
-      .req_ready_i({dma_neuron_count_req_ready_i, dma_neuron_membrane_req_ready_i}),
-      .req_i({neuron_dma_count_req_o, neuron_dma_membrane_req_o}),
-      .data_valid_i({neuron_dma_count_data_valid_o, neuron_dma_membrane_data_valid_o}),
-      .data_ready_i({dma_neuron_count_data_ready_i, dma_neuron_membrane_data_ready_i}),
-      .data_i({neuron_dma_count_data_o, neuron_dma_membrane_data_o})
-  );
-  bind esn_ram_1r1w esn_ram_1r1w_chk #(
-      .Depth (Depth),
-      .Slices(Slices)
-  ) u_ram_chk (
-      .clk_i  (clk_i),
-      .re_i   (re_i),
-      .raddr_i(raddr_i),
-      .we_i   (we_i),
-      .waddr_i(waddr_i)
-  );
+  esn_bind u_bind ();
 
   int errors = 0;
   longint cycle = 0;
@@ -364,8 +329,8 @@ module tb_neuron;
 
   // Write client models with random backpressure
   for (genvar client = 0; client < 2; client++) begin : g_client
-    dma_req_t pending[$];
-    int beat_index = 0;
+    esn_write_sink sink = new();
+
     always @(posedge clk) begin
       if (rst_n) begin
         req_ready[client]  <= ($urandom_range(99, 0) < ready_percent);
@@ -377,37 +342,14 @@ module tb_neuron;
         end
         if (client == 0 && req[client].beats[0]) fail("odd membrane request");
         if (client == 1 && req[client].beats != 4) fail("count request is not four beats");
-        pending.push_back(req[client]);
+        sink.take_request(req[client]);
       end
       if (rst_n && data_valid[client] && data_ready[client]) begin
-        if (pending.size() == 0) begin
-          fail($sformatf("client %0d data beat without a request", client));
-        end else begin
-          int unsigned address;
-          address = pending[0].addr + 16 * beat_index;
-          for (int byte_index = 0; byte_index < 16; byte_index++) begin
-            if (data[client].strb[byte_index]) begin
-              if (memory.exists(address + byte_index)) begin
-                fail($sformatf("address %h written twice", address + byte_index));
-              end
-              memory[address+byte_index] = data[client].data[8*byte_index+:8];
-            end
-          end
-          beat_index++;
-          if (data[client].last != (beat_index == int'(pending[0].beats))) begin
-            fail($sformatf(
-                 "client %0d last flag on beat %0d of %0d", client, beat_index, pending[0].beats));
-          end
-          if (beat_index == int'(pending[0].beats)) begin
-            void'(pending.pop_front());
-            beat_index = 0;
-          end
-        end
+        string problem;
+        problem = sink.take_beat(data[client], memory);
+        if (problem != "") fail($sformatf("client %0d %s", client, problem));
       end
-      if (clear) begin
-        pending.delete();
-        beat_index = 0;
-      end
+      if (clear) sink.clear();
     end
   end
 

@@ -83,6 +83,34 @@ the core's file list `rtl/esn_core.f` followed by its own `rtl/<top>.f`.
 `JOBS` sets the parallelism: independent goals and the parts of `make test`
 run side by side in `JOBS` slots, and each part prints its own summary line.
 
+Most of the time of `make test` goes into the two top-level testbench
+builds. One build of the `esn_mem` testbench (`make tb-build` with `JOBS=2`,
+on a shared machine with a load average of about 20) spent 131 s in
+Verilator's conversion and 618 s compiling C++. Verilator wrote 553 files
+(97 MB) and compiles them as one unit of evaluation code and one of
+initialization code per job. Nearly 90% of the C++ is specialized per
+instance, because Verilator substitutes the signals that drive an
+instance's inputs into its code, so each of the 64 gap decoders gets its own
+copy. The evaluation units take most of the compile time, and we now
+compile them with `-O1` instead of Verilator's default `-Os`:
+
+| Measurement | `-Os` | `-O1` |
+|---|---|---|
+| One evaluation unit, both settings compiled at the same time, CPU time | 117 s | 93 s |
+| Both evaluation units and their header, recompiled one setting after the other, CPU time | 333 s | 224 s |
+| Full `make tb-build`, C++ stage (wall time) | 618 s | 402 s |
+| Full `make tb-build`, CPU time | 460 s | 462 s |
+| `tb-top_smoke`, `tb-top_k3`, `tb-top_abort`, CPU time | 1.3, 21.8, 8.7 s | 1.2 to 1.5, 19.9 to 23.7, 8.2 to 8.3 s |
+
+The first two rows recompile parts of one `make tb-build` through the
+makefile that Verilator writes into the build folder. The first row is the
+fair comparison, because both compiles shared one machine load, and it gives
+about 20% less compile time. The two full builds
+ran at different loads (Verilator's conversion alone took 100 s of CPU time
+in one and 141 s in the other), so their totals do not isolate the setting.
+The run times did not change beyond the noise. The unit testbenches still
+build with `-Os`.
+
 `make mutants` runs the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv`, each on a copy of the sources, against the unit
 testbench that should catch it. It is not part of `make test`, and the test
@@ -158,5 +186,5 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
 | `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
-| `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks now running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build: Verilator's conversion of the full design is single-threaded (about 4 minutes here on a loaded machine, 12 during this run), followed by about 390 C++ files. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. |
+| `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build, measured under Building and testing. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. The whole command has not been timed again since the testbench builds moved to `-O1`. |
 | Performance at 99% sparsity is read-bound in the fetch unit | About 0.75 S-Buffer reads per cycle per SPU; the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
