@@ -1,8 +1,9 @@
 // Read side of the AXI4 master.
 // Each client's request is held in its own register and cut into INCR bursts of up to 16 beats
-// that stay inside a 4 KB page. Clients are granted one burst at a time by round robin, so a long
-// request cannot starve the others. A route FIFO in AR order steers the in-order R beats back to
-// their client.
+// that stay inside a 4 KB page. Clients are granted one burst at a time. The descriptor, row
+// pointer, mask and window clients go first, by round robin among themselves, and the four weight
+// clients take the remaining grants by their own round robin. A route FIFO in AR order steers the
+// in-order R beats back to their client.
 module esn_dma_read
   import esn_pkg::*;
 (
@@ -39,6 +40,8 @@ module esn_dma_read
   localparam int unsigned OutstandingWidth = $clog2(MaxReadsOutstanding) + 1;
   localparam int unsigned WeightOutstandingWidth = $clog2(MaxWeightReadsOutstanding) + 1;
   localparam int unsigned FirstWeightClient = int'(RdWeight0);
+  localparam int unsigned ClassClients = FirstWeightClient;
+  localparam int unsigned ClassWidth = $clog2(ClassClients);
 
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [BurstWidth-1:0] burst_beats_t;
@@ -72,7 +75,12 @@ module esn_dma_read
 
   logic [OutstandingWidth-1:0] reads_out;
   logic [WeightOutstandingWidth-1:0] weight_out_q;
-  client_t priority_q;
+  logic [ClassWidth-1:0] control_priority_q;
+  logic [ClassWidth-1:0] weight_priority_q;
+  logic control_grant_valid;
+  logic [ClassWidth-1:0] control_grant;
+  logic weight_grant_valid;
+  logic [ClassWidth-1:0] weight_grant;
 
   logic grant_valid_s0;
   client_t grant_client_s0;
@@ -107,19 +115,33 @@ module esn_dma_read
     end
   end
 
-  // Round robin grant
+  // Class round robins. Control reads are few and bounded (a descriptor, a pass's row pointer
+  // tables, a tile's masks, two windows in flight), and the first pair of a layer waits on all of
+  // them, so they win over the weight stream.
   always_comb begin
-    grant_valid_s0  = 1'b0;
-    grant_client_s0 = priority_q;
-    for (int step = 0; step < NumReadClients; step++) begin
-      client_t candidate;
-      candidate = priority_q + client_t'(step);
-      if (!grant_valid_s0 && eligible_s0[candidate]) begin
-        grant_valid_s0  = 1'b1;
-        grant_client_s0 = candidate;
+    control_grant_valid = 1'b0;
+    control_grant = control_priority_q;
+    weight_grant_valid = 1'b0;
+    weight_grant = weight_priority_q;
+    for (int step = 0; step < ClassClients; step++) begin
+      logic [ClassWidth-1:0] control_candidate;
+      logic [ClassWidth-1:0] weight_candidate;
+      control_candidate = control_priority_q + ClassWidth'(step);
+      weight_candidate = weight_priority_q + ClassWidth'(step);
+      if (!control_grant_valid && eligible_s0[control_candidate]) begin
+        control_grant_valid = 1'b1;
+        control_grant = control_candidate;
+      end
+      if (!weight_grant_valid && eligible_s0[FirstWeightClient+weight_candidate]) begin
+        weight_grant_valid = 1'b1;
+        weight_grant = weight_candidate;
       end
     end
   end
+
+  assign grant_valid_s0 = control_grant_valid || weight_grant_valid;
+  assign grant_client_s0 = control_grant_valid ? client_t'(control_grant)
+      : client_t'(FirstWeightClient) + client_t'(weight_grant);
 
   // The AR register reloads in the cycle it is accepted. That puts arready on the enable path of
   // the client registers, but it keeps one AR per cycle without a queue that would go on issuing
@@ -164,18 +186,24 @@ module esn_dma_read
       ar_valid_q <= 1'b0;
       ar_addr_q  <= '0;
       ar_len_q   <= '0;
-      priority_q <= '0;
+      control_priority_q <= '0;
+      weight_priority_q <= '0;
     end else if (core_all_clear_i) begin
       ar_valid_q <= 1'b0;
       ar_addr_q  <= '0;
       ar_len_q   <= '0;
-      priority_q <= '0;
+      control_priority_q <= '0;
+      weight_priority_q <= '0;
     end else begin
       if (ar_load_s0) begin
         ar_valid_q <= 1'b1;
         ar_addr_q  <= next_addr_q[grant_client_s0];
         ar_len_q   <= 8'(burst_beats_s0[grant_client_s0] - burst_beats_t'(1));
-        priority_q <= grant_client_s0 + client_t'(1);
+        if (control_grant_valid) begin
+          control_priority_q <= control_grant + 1'b1;
+        end else begin
+          weight_priority_q <= weight_grant + 1'b1;
+        end
       end else if (m_axi_arready_i) begin
         ar_valid_q <= 1'b0;
       end
