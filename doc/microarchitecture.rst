@@ -97,14 +97,18 @@ A layer runs in passes of up to four output blocks; group ``g`` takes block
 tiles as ``interface.rst`` states, and each tile runs ``T`` contexts, one per
 timestep.
 
-Contexts are allocated in *batches* of up to two consecutive timesteps of one
-tile (``BatchContexts``). Inside a batch the work is ordered input block
+Contexts are allocated in *batches* of consecutive timesteps of one tile. A
+streamed layer's batch holds up to two (``BatchContexts``), and a resident
+layer's batch holds one. Inside a batch the work is ordered input block
 first, then context: for each ``ib``, one *window item* per context of the
 batch. Window items are loaded into the S-Buffer in exactly this order and
 every SPU walks them in the same order. We chose this order because a
 streamed weight block can then run over every context of the batch while its
 input windows are all in the ring, so a streamed block is fetched once per
-batch. With four slots, one batch commits while the next computes.
+batch. A resident layer gains nothing from it, and two interleaved contexts
+would close together at the end of their batch. With one timestep per batch,
+each context commits while the next ones compute, and the last context of a
+layer commits alone after the last add.
 
 An item carries three flags. ``last_ib`` marks the context's last item.
 ``release_ib`` marks the last item of its ``ib`` in the batch.
@@ -345,8 +349,13 @@ Read clients request ``dma_req_t`` (address and any number of beats) and
 must have room for all of the beats when they ask. The DMA cuts requests into
 bursts of at most 16 beats that do not cross 4 KB, issues at most 16
 (weights at most 12) and returns each client's beats in order, flagging the
-last beat of its request. Write clients request an address and length and
-then give exactly that many data beats; the DMA issues ``AW`` when a burst's
+last beat of its request. Bursts are granted one at a time. The descriptor,
+row pointer, mask and window clients take turns and go ahead of the four
+weight clients, which take turns among themselves. Those reads are few and
+bounded, and the first pair of a layer waits on every one of them, whereas a
+resident pass's weights (1,296 beats on the target layer) are needed only
+pair by pair. Write clients request an address and length and then give
+exactly that many data beats; the DMA issues ``AW`` when a burst's
 data is buffered.
 
 Flush

@@ -3,7 +3,8 @@
 // while they load.
 // Each batch allocates its contexts first and then sends one window load per
 // input block and context, preceded by the weight commands of a streamed
-// layer.
+// layer. A streamed batch holds two timesteps, so that each weight block is
+// read once for both, and a resident batch holds one.
 module esn_tile_issuer
   import esn_pkg::*;
 (
@@ -74,6 +75,8 @@ module esn_tile_issuer
   logic [TimestepWidth-1:0] t0_q;
   logic batch_pair;
   logic batch_last;
+  logic [TimestepWidth-1:0] batch_step;
+  addr_t batch_t_stride;
   logic alloc_ctx_q;
   ctx_slot_t [BatchContexts-1:0] ctx_slot_q;
   logic [BlockWidth-1:0] ib_q;
@@ -96,8 +99,12 @@ module esn_tile_issuer
 
   assign issuer_tiler_tile_ready_o = (iss_state_q == IssIdle);
   assign tile_pop = tiler_issuer_tile_valid_i && issuer_tiler_tile_ready_o;
-  assign batch_pair = ((t0_q + 1'b1) < cfg.timesteps);
-  assign batch_last = ((t0_q + TimestepWidth'(BatchContexts)) >= cfg.timesteps);
+  // One timestep per resident batch, so that each context closes and commits while the next
+  // one computes, where two interleaved timesteps would both close at the batch end
+  assign batch_step = cfg.weights_resident ? TimestepWidth'(1) : TimestepWidth'(BatchContexts);
+  assign batch_t_stride = cfg.weights_resident ? cfg.in_t_stride : (cfg.in_t_stride << 1);
+  assign batch_pair = !cfg.weights_resident && ((t0_q + 1'b1) < cfg.timesteps);
+  assign batch_last = ((t0_q + batch_step) >= cfg.timesteps);
   assign last_ib = (({1'b0, ib_q} + 1'b1) == cfg.in_blocks);
   assign item_release_ib = !batch_pair || item_ctx_q;
 
@@ -321,7 +328,7 @@ module esn_tile_issuer
           end else if (batch_last) begin
             tile_slot_q <= !tile_slot_q;
           end else begin
-            t0_q <= t0_q + TimestepWidth'(BatchContexts);
+            t0_q <= t0_q + batch_step;
           end
         end
       end
@@ -331,7 +338,7 @@ module esn_tile_issuer
         alloc_ctx_q <= 1'b0;
         region_q[0] <= t_base_q;
         region_q[1] <= t_base_q + cfg.in_t_stride;
-        t_base_q <= t_base_q + (cfg.in_t_stride << 1);
+        t_base_q <= t_base_q + batch_t_stride;
         ib_q <= '0;
         item_ctx_q <= 1'b0;
       end

@@ -338,12 +338,14 @@ module tb_seq;
     int unsigned r0;
     int unsigned r1;
     int unsigned tile_in_pass;
+    int unsigned batch;
     hout = h_out(l);
     s = f_s(l);
     p = f_p(l);
     k = f_k(l);
     hin = f_in_h(l);
     win = f_in_w(l);
+    batch = (n_ib(l) * k * k <= 128) ? 1 : BatchContexts;
     for (int g = 0; g < NumGroups; g++) exists[g] = (4 * pass + g) < n_ob(l);
 
     r0 = 0;
@@ -419,10 +421,11 @@ module tb_seq;
         exp_mbufs.push_back(e);
       end
 
-      // Batches of up to two timesteps, ib first, then context
-      for (int unsigned t0 = 0; t0 < f_t(l); t0 += BatchContexts) begin
+      // Batches of up to two timesteps when streamed and of one when resident, ib first, then
+      // context
+      for (int unsigned t0 = 0; t0 < f_t(l); t0 += batch) begin
         int unsigned contexts;
-        contexts = (f_t(l) - t0 >= 2) ? 2 : 1;
+        contexts = (f_t(l) - t0 >= batch) ? batch : f_t(l) - t0;
         first_alloc = exp_allocs_total;
         for (int unsigned c = 0; c < contexts; c++) begin
           exp_alloc_t e;
