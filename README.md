@@ -81,8 +81,8 @@ plan describes the table and its results.
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 26.8% (26,153 cycles, 3,591,998 adds) | `make test-top`, test `perf_target` |
-| Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.84 | `make test-top`, test `perf_skew` |
+| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 31.9% (22,026 cycles, 3,591,998 adds) | `make test-top`, test `perf_target` |
+| Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.89 | `make test-top`, test `perf_skew` |
 | Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
 
 SPU utilization is the sum of `SPU_BUSY0` to `SPU_BUSY7` divided by eight
@@ -97,18 +97,18 @@ exactly one class; the fractions below are over all eight SPUs, as printed by
 
 | Cycles of an SPU | `perf_target` | `perf_skew` |
 |---|---|---|
-| Launching events | 0.548 | 0.271 |
-| Launch held by the mask filter or the accumulator | 0.166 | 0.590 |
-| Decoders starved on S-Buffer reads within a pair | 0.002 | 0.001 |
-| Pair change | 0.009 | 0.001 |
-| Waiting for weight blocks | 0.000 | 0.000 |
+| Launching events | 0.612 | 0.281 |
+| Launch held by the mask filter or the accumulator | 0.185 | 0.611 |
+| Decoders starved on S-Buffer reads within a pair | 0.001 | 0.001 |
+| Pair change | 0.021 | 0.001 |
+| Waiting for weight blocks | 0.013 | 0.000 |
 | Item hand-over | 0.000 | 0.000 |
-| Waiting for the masks of the item's tile | 0.032 | 0.024 |
-| No window item ready | 0.227 | 0.113 |
-| Waiting for a context slot or a commit | 0.016 | 0.000 |
-| Job length in cycles | 24,585 | 37,427 |
-| Cycles from START to the first add | 2,088 | 2,481 |
-| Cycles from the last add to done | 2,441 | 2,325 |
+| Waiting for the masks of the item's tile | 0.003 | 0.000 |
+| No window item ready | 0.165 | 0.105 |
+| Waiting for a context slot or a commit | 0.000 | 0.000 |
+| Job length in cycles | 22,026 | 36,144 |
+| Cycles from START to the first add | 1,306 | 1,379 |
+| Cycles from the last add to done | 2,332 | 2,376 |
 
 The same layer over spike sparsity, from `make test-sparsity`, for
 information (0.5 of the output lanes retained in every case):
@@ -139,13 +139,12 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 
 | Item | Reason |
 |---|---|
-| Target-layer throughput is 28.5% of peak against 35% | Two changes were measured. Loading windows while the tile's masks load, with a mask loader that keeps a whole tile in flight, moved the figure from 26.8% to 28.5%. Requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. The remaining losses are in the breakdown above: the launch is held by the mask filter and the accumulator in 17% of SPU cycles, and most of the 23% without a window item lie before the first add (the first tile's masks arrive 2,345 cycles after START, read in turn with the pass's weights) and after the last add (the commit and the writes of the last tile). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
+| Target-layer throughput is 31.9% of peak against 35% | Four changes were measured with `make tb-perf_target`. Loading windows while the tile's masks load moved the figure from 26.8% to 28.5%, and requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. Granting descriptor, row pointer, mask and window reads ahead of weight reads brought the first add from 2,088 to 1,288 cycles after START (29.5%). Running a resident layer one timestep per batch lets each context commit while the next ones compute, which removed the context waits and the gaps at tile changes and gave 31.9% (22,026 cycles). The requirement needs about 20,050 cycles. Of the remaining losses in the breakdown above, the launch is held by the mask filter and the accumulator in 18.5% of SPU cycles. The 16.5% without a window item lie almost entirely before the first add (1,306 cycles, spent reading the descriptor, the row pointer tables and then the masks and the window's directory and packets, each read taking about 250 cycles) and after the last add (2,332 cycles, where the last tile's final membranes alone are 2,048 write beats). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
 | `top_abort_streamed` (in `make test-top-long`) fails | The encoder's input_held and the neuron unit's encoder_stable checks fire in the clear cycle of the flush after an abort on a streamed layer. The checks need the clear cycle excluded, as was done for the encoder's write handshake; not yet rerun. Listed in `TB_KNOWN_FAIL`. |
 | `make test-top-long` is outside CI | Its last full run passed 9 of its 10 tests, with `top_abort_streamed` the known failure. |
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
-| `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
 | `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks now running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build: Verilator's conversion of the full design is single-threaded (about 4 minutes here on a loaded machine, 12 during this run), followed by about 390 C++ files. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. |
 | Performance at 99% sparsity is read-bound in the fetch unit | About 0.75 S-Buffer reads per cycle per SPU; the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
