@@ -115,12 +115,12 @@ information (0.5 of the output lanes retained in every case):
 
 | Spike sparsity | ADDS / (512 x CYCLES) | SPU utilization | Events per cycle per SPU | Cycles |
 |---|---|---|---|---|
-| 50% | 0.357 | 0.954 | 0.714 | 98,671 |
-| 90% | 0.286 | 0.727 | 1.637 | 24,574 |
-| 95% | 0.154 | 0.604 | 1.034 | 23,081 |
-| 99% | 0.031 | 0.510 | 0.237 | 22,710 |
+| 50% | 0.360 | 0.962 | 0.719 | 97,851 |
+| 90% | 0.319 | 0.830 | 1.823 | 22,065 |
+| 95% | 0.171 | 0.715 | 1.152 | 20,722 |
+| 99% | 0.034 | 0.610 | 0.261 | 20,657 |
 
-At 95% and 99% sparsity the pair change takes 13% and 39% of SPU cycles.
+At 95% and 99% sparsity the pair change takes 17% and 44% of SPU cycles.
 
 `make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
 OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
