@@ -127,12 +127,13 @@ module esn_dma_read
       logic [ClassWidth-1:0] control_candidate;
       logic [ClassWidth-1:0] weight_candidate;
       control_candidate = control_priority_q + ClassWidth'(step);
-      weight_candidate = weight_priority_q + ClassWidth'(step);
-      if (!control_grant_valid && eligible_s0[control_candidate]) begin
+      weight_candidate  = weight_priority_q + ClassWidth'(step);
+      if (!control_grant_valid && eligible_s0[client_t'(control_candidate)]) begin
         control_grant_valid = 1'b1;
         control_grant = control_candidate;
       end
-      if (!weight_grant_valid && eligible_s0[FirstWeightClient+weight_candidate]) begin
+      if (!weight_grant_valid &&
+          eligible_s0[client_t'(FirstWeightClient)+client_t'(weight_candidate)]) begin
         weight_grant_valid = 1'b1;
         weight_grant = weight_candidate;
       end
@@ -184,14 +185,14 @@ module esn_dma_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-      ar_addr_q  <= '0;
-      ar_len_q   <= '0;
+      ar_addr_q <= '0;
+      ar_len_q <= '0;
       control_priority_q <= '0;
       weight_priority_q <= '0;
     end else if (core_all_clear_i) begin
       ar_valid_q <= 1'b0;
-      ar_addr_q  <= '0;
-      ar_len_q   <= '0;
+      ar_addr_q <= '0;
+      ar_len_q <= '0;
       control_priority_q <= '0;
       weight_priority_q <= '0;
     end else begin

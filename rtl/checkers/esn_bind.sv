@@ -139,7 +139,8 @@ module esn_bind;
       .m_axi_bvalid_i               (m_axi_bvalid_i),
       .m_axi_bready_o               (m_axi_bready_o),
       .read_issue_i                 (u_read.ar_load_s0),
-      .read_issue_weight_i          (u_read.grant_client_s0 >= 3'(RdWeight0))
+      .read_issue_weight_i          (u_read.grant_client_s0 >= 3'(RdWeight0)),
+      .read_control_pending_i       (u_read.pending_q[int'(RdWeight0)-1:0] != '0)
   );
 
   bind esn_commit esn_commit_chk u_commit_chk (

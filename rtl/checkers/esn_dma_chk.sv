@@ -33,9 +33,10 @@ module esn_dma_chk
     input logic                        m_axi_wready_i,
     input logic                        m_axi_bvalid_i,
     input logic                        m_axi_bready_o,
-    // Read issue inside the DMA, for the weight limit
+    // Read issue inside the DMA, for the weight limit and the grant order
     input logic                        read_issue_i,
-    input logic                        read_issue_weight_i
+    input logic                        read_issue_weight_i,
+    input logic                        read_control_pending_i
 );
 
   localparam int unsigned Depth = MaxReadsOutstanding;
@@ -206,6 +207,12 @@ module esn_dma_chk
   weight_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) weight_out_q <= MaxWeightReadsOutstanding)
   else $error("%0d weight reads outstanding", weight_out_q);
+
+  // Descriptor, row pointer, mask and window reads go ahead of weight reads
+  control_before_weights :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+                   read_issue_i && read_issue_weight_i |-> !read_control_pending_i)
+  else $error("weight read granted while a control read waits");
 
   // An AW may only cover beats that clients have already handed over
   aw_after_data :
