@@ -90,7 +90,7 @@ that was made and the test or run that covers it. A covering test marked
      - S-Buffer in eight one-port banks; each SPU keeps its own mask index
        with three lookups per cycle.
      - ``perf_target``; ``perf_target_w8`` in ``test-top-long`` (8-bit
-       codewords, 0.266 of the peak against 0.268 at 4 bits); fetch-stall
+       codewords, 0.316 of the peak against 0.319 at 4 bits); fetch-stall
        report (planned)
    * - R10
      - EXT padding of 255 codewords per channel makes a 32-row window of
