@@ -21,12 +21,14 @@ int esn_scenario_check(void);
 int esn_scenario_check_partial(unsigned int layers_done);
 int esn_scenario_rebase(void);
 unsigned int esn_reset_reg(unsigned int offset, int *mapped);
+int esn_read_check(unsigned int addr, unsigned int beats);
 
 #ifdef __cplusplus
 }
 #endif
 
 #define REPORT_LIMIT 8u
+#define BEAT_BYTES 16u
 
 static struct {
   esn_image *live;
@@ -165,6 +167,15 @@ int esn_scenario_build(const char *spec, unsigned int seed) {
   if (run_expectation()) return 1;
   printf("esn_scenario_build: %u layers, chain at 0x%08x, expect code %u after %u layers\n",
          bench.scenario.layers, bench.scenario.chain_base, bench.result.err_code, bench.result.layers_done);
+  const esn_stream_stats *input = &bench.scenario.input;
+  printf("esn_scenario_build: layer 0 input: %u spikes, channel rows with an EXT run ending on the last "
+         "column %u, ending past the row %u, longer than the row %u\n",
+         input->spikes, input->rows_ext_to_last, input->rows_ext_past_end, input->rows_ext_over_width);
+  uint32_t run = bench.result.layers_done + (bench.result.stopped_layer >= 0 ? 1u : 0u);
+  for (uint32_t layer = 0; layer < run && layer < ESN_LAYER_LOG; layer++)
+    printf("esn_scenario_build: layer %u: %llu events, %llu adds, %llu output spikes\n", layer,
+           (unsigned long long)bench.result.layer_events[layer], (unsigned long long)bench.result.layer_adds[layer],
+           (unsigned long long)bench.result.layer_spikes[layer]);
   return 0;
 }
 
@@ -260,6 +271,42 @@ int esn_scenario_rebase(void) {
   bench.snapshot = esn_image_copy(live_image());
   bench.fault.active = 0;
   return run_expectation();
+}
+
+/* Reads that the chain rules out: data of a layer after the one where the chain ends or stops,
+   and any data of a layer whose descriptor fails its checks. A layer reads its own input,
+   weights, masks and tables, and the output regions of the layer before it. */
+int esn_read_check(unsigned int addr, unsigned int beats) {
+  static uint32_t reported = 0;
+  if (!bench.expected || bench.model_status) return 0;
+  uint32_t code = bench.result.err_code;
+  int last = bench.result.stopped_layer >= 0 ? bench.result.stopped_layer : (int)bench.result.layers_done - 1;
+  int descriptor_failed = code >= ESN_ERR_DESC_RANGE && code <= ESN_ERR_DESC_ALIGN;
+  int bad = 0;
+  for (uint32_t beat = 0; beat < beats; beat++) {
+    uint32_t beat_addr = (addr & ~15u) + BEAT_BYTES * beat;
+    const esn_area *area = esn_area_find(&bench.scenario.areas, beat_addr);
+    if (!area) continue;
+    int reader;
+    switch (area->kind) {
+      case ESN_AREA_INPUT:
+      case ESN_AREA_WEIGHT:
+      case ESN_AREA_MASK:
+      case ESN_AREA_ROWPTR: reader = area->layer; break;
+      case ESN_AREA_OUTPUT: reader = area->layer + 1; break;
+      default: continue;
+    }
+    if (reader < last || (reader == last && !descriptor_failed)) continue;
+    if (!bad && reported < REPORT_LIMIT) {
+      printf("esn_read_check: beat 0x%08x is data of layer %d (%s area of layer %d), the chain ends "
+             "at layer %d with code %u\n",
+             beat_addr, reader, area->kind == ESN_AREA_OUTPUT ? "output" : "input, weight or mask",
+             area->layer, last, code);
+      reported++;
+    }
+    bad++;
+  }
+  return bad;
 }
 
 /* Register map of esn_mem and the value of each register after reset */

@@ -805,6 +805,13 @@ int esn_model_run(esn_image *image, uint32_t chain_base, const esn_model_options
     }
 
     run_layer(state, result, desc_addr);
+    if ((uint32_t)layer < ESN_LAYER_LOG) {
+      result->layer_events[layer] = state->events;
+      result->layer_adds[layer] = state->adds;
+      if (state->class_counts)
+        for (uint32_t channel = 0; channel < state->out_blocks * LANES; channel++)
+          result->layer_spikes[layer] += state->class_counts[channel];
+    }
     result->malformed_rows += state->malformed_rows;
     result->stream_err |= state->stream_err;
     result->events += state->events;

@@ -158,6 +158,8 @@ enum {
   ESN_ACCESS_KINDS
 };
 
+#define ESN_LAYER_LOG 64u
+
 typedef void (*esn_access_hook)(void *context, int layer, int kind, uint32_t addr, int is_write);
 
 typedef struct {
@@ -191,6 +193,11 @@ typedef struct {
   uint32_t fault_beat;
   int runaway;
   esn_area_list written;
+
+  /* Activity of the first layers, for the test logs */
+  uint64_t layer_events[ESN_LAYER_LOG];
+  uint64_t layer_adds[ESN_LAYER_LOG];
+  uint64_t layer_spikes[ESN_LAYER_LOG];
 } esn_model_result;
 
 int esn_model_run(esn_image *image, uint32_t chain_base, const esn_model_options *options,
@@ -210,11 +217,20 @@ typedef struct {
   uint32_t resp;
 } esn_fault_request;
 
+/* Gap-code features of the layer 0 input, counted over channel rows */
+typedef struct {
+  uint32_t spikes;
+  uint32_t rows_ext_to_last;
+  uint32_t rows_ext_past_end;
+  uint32_t rows_ext_over_width;
+} esn_stream_stats;
+
 typedef struct {
   uint32_t chain_base;
   uint32_t layers;
   esn_fault_request fault;
   esn_area_list areas;
+  esn_stream_stats input;
 } esn_scenario;
 
 int esn_scenario_generate(const char *spec, uint32_t seed, esn_image *image,

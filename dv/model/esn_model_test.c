@@ -15,6 +15,7 @@ int esn_scenario_rebase(void);
 void esn_mem_read_beat(unsigned int addr, uint32_t *data);
 void esn_mem_write_beat(unsigned int addr, const uint32_t *data, unsigned int strb);
 unsigned int esn_mem_resp(unsigned int addr, int is_write);
+int esn_read_check(unsigned int addr, unsigned int beats);
 
 static int failures;
 static int checks;
@@ -505,6 +506,34 @@ static void test_generator(void) {
     esn_model_result_free(&result);
   }
 
+  {
+    int status;
+    esn_model_result result = run_spec("h=8 w=8 cout=32 pruned=0x3", 2, &status);
+    CHECK(!status && result.events == 0 && result.adds == 0 && result.layer_spikes[0] == 0,
+          "two pruned blocks of two make no pair: events %llu adds %llu", (unsigned long long)result.events,
+          (unsigned long long)result.adds);
+    esn_model_result_free(&result);
+    result = run_spec("h=8 w=8 cout=32 pruned=0x1", 2, &status);
+    CHECK(!status && result.adds > 0, "one pruned block of two leaves adds");
+    esn_model_result_free(&result);
+  }
+  {
+    esn_image *image = esn_image_new();
+    esn_scenario scenario;
+    int status = esn_scenario_generate("h=4 w=16 wi=4 cin=16 t=2 edge=1", 3, image, &scenario);
+    CHECK(!status && scenario.input.rows_ext_to_last == 128 && scenario.input.spikes == 128,
+          "edge spikes at column 15 end 15-column EXT runs: %u rows", scenario.input.rows_ext_to_last);
+    esn_scenario_free(&scenario);
+    esn_image_free(image);
+    image = esn_image_new();
+    status = esn_scenario_generate("h=4 w=5 wi=3 cin=16 t=2 density=0 extpad=1", 3, image, &scenario);
+    CHECK(!status && scenario.input.rows_ext_over_width == 128 && scenario.input.rows_ext_past_end == 128 &&
+              !scenario.input.rows_ext_to_last,
+          "EXT runs on empty rows of width 5: %u longer than the row", scenario.input.rows_ext_over_width);
+    esn_scenario_free(&scenario);
+    esn_image_free(image);
+  }
+
   static const char *const refused[] = {"h=8 w=8 cin=16; h=9", "k=4", "colour=1", "@err=read:sky:1"};
   for (uint32_t index = 0; index < sizeof refused / sizeof refused[0]; index++) {
     int status;
@@ -609,6 +638,31 @@ static void test_dpi(void) {
   uint32_t addr = esn_expect_reg(0x01C, &known);
   CHECK(known && addr != 0 && addr != esn_scenario_chain_base(), "ERR_ADDR is the second descriptor");
   CHECK(esn_scenario_build("h=8 w=8 colour=2", 3) != 0, "bad spec is refused");
+
+  /* Reads ruled out after a descriptor error on layer 1 of 3, and after a clean chain */
+  CHECK(esn_scenario_build("@desc=cin:1 h=8 w=8; cout=8; cout=16", 3) == 0, "descriptor error builds");
+  const esn_area_list *areas = &esn_dpi_scenario()->areas;
+  int seen = 0;
+  for (size_t index = 0; index < areas->count; index++) {
+    const esn_area *area = &areas->items[index];
+    int expected = -1;
+    if (area->kind == ESN_AREA_DESCRIPTOR) expected = 0;
+    if (area->kind == ESN_AREA_WEIGHT || area->kind == ESN_AREA_MASK) expected = area->layer >= 1;
+    if (area->kind == ESN_AREA_OUTPUT) expected = 1;
+    if (area->kind == ESN_AREA_INPUT) expected = 0;
+    if (expected < 0) continue;
+    seen++;
+    CHECK((esn_read_check(area->base, 1) != 0) == expected, "read of area kind %d of layer %d %s", area->kind,
+          area->layer, expected ? "is ruled out" : "is allowed");
+  }
+  CHECK(seen > 6, "areas of every kind are found");
+  CHECK(esn_scenario_build("h=8 w=8; cout=8", 3) == 0, "clean chain builds");
+  for (size_t index = 0; index < areas->count; index++) {
+    const esn_area *area = &areas->items[index];
+    if (area->kind != ESN_AREA_OUTPUT) continue;
+    CHECK((esn_read_check(area->base, 2) != 0) == (area->layer == 1), "output of layer %d read %s", area->layer,
+          area->layer == 1 ? "is ruled out" : "is allowed");
+  }
 }
 
 int main(void) {

@@ -17,6 +17,7 @@
      later        spike probability of the timesteps after the first (density)
      retain       probability that a lane of a considered position is retained (0.5)
      pretain      probability that a position is considered for the mask (1.0)
+     pruned       output blocks left without mask entries, bit b for block b (0)
      wdensity     probability that each of the two slots of a 2:4 group is valid (1.0)
      wmin, wmax   weight range (-64, 64)
      junk         set random lanes at or above cout in mask entries (0)
@@ -105,6 +106,7 @@ typedef struct {
   uint32_t kernel, stride, pad, timesteps;
   uint32_t in_code_width, out_code_width, leak, threshold;
   uint32_t reset_subtract, write_membranes, classifier;
+  uint32_t pruned_blocks;
   double density, later_density, retain, position_retain, weight_density, ext_pad, edge, slack;
   int weight_min, weight_max;
   int junk_lanes;
@@ -190,7 +192,8 @@ static int parse_layer_key(layer_spec *layer, const char *key, const char *value
                  {"p", &layer->pad, GIVEN_P},             {"t", &layer->timesteps, GIVEN_T},
                  {"wi", &layer->in_code_width, GIVEN_WI}, {"wo", &layer->out_code_width, 0},
                  {"leak", &layer->leak, 0},               {"thr", &layer->threshold, 0},
-                 {"mem", &layer->write_membranes, 0},     {"cls", &layer->classifier, 0}};
+                 {"mem", &layer->write_membranes, 0},     {"cls", &layer->classifier, 0},
+                 {"pruned", &layer->pruned_blocks, 0}};
   struct {
     const char *name;
     double *field;
@@ -494,6 +497,31 @@ static int target_kind(const row_target *targets, uint32_t count, uint32_t t, ui
   return -1;
 }
 
+/* Where a channel row's EXT runs end: on the last column with a zero residual, past the row
+   end, or after covering more than the whole row */
+static void count_stream(esn_stream_stats *stats, const uint32_t *codewords, uint32_t count,
+                         uint32_t code_width, uint32_t width) {
+  uint32_t ext = (1u << code_width) - 1u;
+  uint32_t x = 0, run = 0;
+  int to_last = 0, over_width = 0;
+  for (uint32_t index = 0; index < count; index++) {
+    if (codewords[index] == ext) {
+      x += ext;
+      run++;
+      if (run * ext > width) over_width = 1;
+      continue;
+    }
+    if (run && codewords[index] == 0 && x == width - 1u) to_last = 1;
+    x += codewords[index];
+    if (x < width) stats->spikes++;
+    x++;
+    run = 0;
+  }
+  stats->rows_ext_to_last += (uint32_t)to_last;
+  stats->rows_ext_past_end += run && x >= width;
+  stats->rows_ext_over_width += (uint32_t)over_width;
+}
+
 static void write_input(builder *build, const layer_spec *layer, const esn_descriptor *desc,
                         const row_target *targets, uint32_t target_count) {
   uint32_t width = layer->in_code_width;
@@ -541,6 +569,7 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
             uint32_t extra = 1u + rng_below(&build->random, 3);
             for (; extra && count < layer->width; extra--) codewords[count++] = ext;
           }
+          if (channel < live) count_stream(&build->scenario->input, codewords, count, width, layer->width);
           packet[channel] = (uint8_t)count;
           for (uint32_t index = 0; index < count; index++, bit += width)
             esn_put_bits(packet + BEAT, bit, width, codewords[index]);
@@ -647,13 +676,14 @@ static void make_masks(builder *build, const layer_spec *layer, mask_stream *str
     mask_stream *stream = &streams[block];
     uint32_t live = layer->out_channels - block * LANES;
     uint32_t valid = live >= LANES ? 0xFFFFu : (1u << live) - 1u;
+    int pruned = block < 32u && ((layer->pruned_blocks >> block) & 1u);
     stream->entries = (uint32_t *)malloc((size_t)out_height * out_width * sizeof(uint32_t) + 4u);
     stream->rowptr = (uint32_t *)malloc((out_height + 1u) * sizeof(uint32_t));
     stream->total = 0;
     for (uint32_t row = 0; row < out_height; row++) {
       stream->rowptr[row] = stream->total;
       for (uint32_t column = 0; column < out_width; column++) {
-        if (!rng_chance(&build->random, layer->position_retain)) continue;
+        if (pruned || !rng_chance(&build->random, layer->position_retain)) continue;
         uint32_t lanes = 0;
         for (uint32_t lane = 0; lane < LANES; lane++)
           if (((valid >> lane) & 1u) && rng_chance(&build->random, layer->retain)) lanes |= 1u << lane;

@@ -28,10 +28,11 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_contexts top_psum_hits top_neuron top_busy top_repeat top_abort top_abort_write \
   top_abort_early top_abort_streamed_k7 top_reset top_reset_write top_reset_points \
   top_reset_points_streamed top_err_read top_err_write top_err_streamed top_err_desc \
-  top_err_shape top_err_malformed top_err_masktable perf_target perf_skew
+  top_err_shape top_err_malformed top_err_masktable perf_target perf_skew top_ext_chains \
+  top_pruned_blocks top_err_streamed_decerr top_abort_streamed_write top_review_r2 top_review_r3
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
-  perf_target_w8
+  perf_target_w8 top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11
 
 # Known failures, one reason each:
 #   perf_target           the target layer reaches 0.285 of the 512-add peak, 0.35 is required
@@ -46,6 +47,16 @@ TB_K5_S2 := k=5 s=2 p=0 wo=3; k=5 s=2 wo=4; k=5 s=2 wo=5; k=5 s=2 wo=6; k=5 s=2 
 TB_K7 := k=7 s=1 wo=3; k=7 s=1 p=0 wo=4; k=7 s=1 wo=5; k=7 s=1 wo=6; k=7 s=1 p=0 wo=7; k=7 s=1 wo=8
 TB_K7_S2 := k=7 s=2 p=0 wo=3; k=7 s=2 wo=4; k=7 s=2 wo=5; k=7 s=2 wo=6; k=7 s=2 wo=7; k=7 s=2 wo=8
 TB_TARGET_LAYER := h=32 w=32 cin=64 cout=64 k=3 s=1 p=1 t=4
+
+# Every stride, padding and output width of one kernel, as chains of two layers from a fresh
+# map. The low threshold and positive weights keep both layers of each chain spiking, where the
+# long chains above fade out after three or four layers.
+TB_ACTIVE := thr=24 wmin=-24 wmax=64
+TB_PAIR = $(2) k=$(1) s=$(3) p=$(4) wo=$(5) $(TB_ACTIVE); k=$(1) s=$(3) p=$(4) wo=$(6) $(TB_ACTIVE)
+TB_STRIDE = $(call TB_PAIR,$(1),$(2),$(3),$(4),3,4) | $(call TB_PAIR,$(1),$(2),$(3),$(4),5,6) \
+  | $(call TB_PAIR,$(1),$(2),$(3),$(4),7,8)
+TB_MATRIX = $(call TB_STRIDE,$(1),h=16 w=20,1,0) | $(call TB_STRIDE,$(1),h=31 w=29,2,0) \
+  $(if $(filter 1,$(1)),,| $(call TB_STRIDE,$(1),h=16 w=20,1,$(2)) | $(call TB_STRIDE,$(1),h=31 w=29,2,$(2)))
 
 # Shapes
 TB_ARGS_top_smoke := +verilator+seed+1 +test=chain +seed=1 \
@@ -75,6 +86,10 @@ TB_ARGS_top_k7_pads := +verilator+seed+28 +test=chain +seed=28 +spec="h=26 w=27 
   s=1 p=0 wo=3; k=7 s=1 p=3 wo=4; k=7 s=1 p=0 wo=5; k=7 s=1 p=0 wo=6; k=7 s=1 p=3 wo=7; k=7 s=1 \
   p=0 wo=8 | h=21 w=23 k=7 s=2 p=3 wo=3; k=7 s=2 p=0 wo=4 | h=19 w=21 k=7 s=2 p=0 wo=5; k=7 s=2 \
   p=0 wo=6 | h=19 w=19 wi=6 k=7 s=2 p=0 wo=7; k=7 s=2 p=0 wo=8"
+TB_ARGS_top_matrix_k1 := +verilator+seed+91 +test=chain +seed=91 +spec="$(call TB_MATRIX,1,0)"
+TB_ARGS_top_matrix_k3 := +verilator+seed+92 +test=chain +seed=92 +spec="$(call TB_MATRIX,3,1)"
+TB_ARGS_top_matrix_k5 := +verilator+seed+93 +test=chain +seed=93 +spec="$(call TB_MATRIX,5,2)"
+TB_ARGS_top_matrix_k7 := +verilator+seed+94 +test=chain +seed=94 +spec="$(call TB_MATRIX,7,3)"
 TB_ARGS_top_code_widths := +verilator+seed+25 +test=chain +seed=25 +spec="h=12 w=12 wi=3 wo=8 \
   | h=12 w=12 wi=5 wo=7 | h=12 w=12 wi=6 wo=6 | h=12 w=12 wi=7 wo=5 | h=12 w=12 wi=8 wo=4 \
   density=0.5"
@@ -98,6 +113,16 @@ TB_ARGS_top_latency_bp := +verilator+seed+34 +test=chain +seed=34 +latency=250 +
 TB_ARGS_top_streams := +verilator+seed+35 +test=chain +seed=35 +bp=10 +spec="h=12 w=40 wi=3 \
   extpad=0.5 edge=0.3 density=0.05 | h=12 w=20 wi=8 edge=0.5 density=0.99 | h=8 w=8 density=0 \
   | h=8 w=8 retain=0 | h=10 w=10 cout=32 pretain=0.3 retain=0.9 junk=1 wdensity=0.5"
+# EXT runs that end on the last column with a zero residual, for input widths 3 to 7, and EXT
+# runs past the row end and longer than the whole row
+TB_ARGS_top_ext_chains := +verilator+seed+85 +test=chain +seed=85 +bp=10 +spec="h=6 w=36 wi=3 \
+  edge=0.5 density=0.1 extpad=0.3 | h=6 w=16 wi=4 edge=0.5 | h=4 w=32 wi=5 edge=0.5 \
+  | h=4 w=64 wi=6 edge=0.5 | h=3 w=128 wi=7 edge=0.5 | h=6 w=5 wi=3 extpad=0.9 density=0.3 \
+  | h=6 w=20 wi=8 extpad=0.6"
+# Output blocks without any mask entry beside retained ones, a whole pass of them included
+TB_ARGS_top_pruned_blocks := +verilator+seed+86 +test=chain +seed=86 +spec="h=10 w=10 cin=16 \
+  cout=64 pruned=0xA | h=8 w=8 cout=80 pruned=0x10 | h=8 w=8 cout=32 pruned=0x1; cout=16 \
+  | h=8 w=8 cout=48 pruned=0x5"
 TB_ARGS_top_sparsity := +verilator+seed+37 +test=chain +seed=37 +spec="h=12 w=16 cin=32 \
   cout=16 density=0.5 | h=12 w=16 cin=32 cout=16 k=5 density=0.3 wi=6 | h=12 w=16 cin=32 \
   cout=16 density=0.1 wi=3 | h=12 w=16 cin=48 cout=16 k=1 density=0.03 wi=8 | h=12 w=16 \
@@ -127,6 +152,8 @@ TB_ARGS_top_abort_early := +verilator+seed+45 +test=abort +seed=45 +after_cycles
   +spec="h=8 w=8 cin=16 cout=16"
 TB_ARGS_top_abort_streamed_k7 := +verilator+seed+58 +test=abort +seed=58 +after_reads=60 \
   +spec="h=8 w=8 cin=48 cout=32 k=7 t=2 density=0.3"
+TB_ARGS_top_abort_streamed_write := +verilator+seed+88 +test=abort +seed=88 +after_writes=3 \
+  +bp=25 +spec="h=6 w=6 cin=230 cout=32 k=3 t=2"
 TB_ARGS_top_reset := +verilator+seed+46 +test=reset +seed=46 +after_reads=30 +bp=20 \
   +spec="@base=0 @gap=0 h=16 w=16 cin=32 cout=32 t=2; cout=16"
 TB_ARGS_top_reset_write := +verilator+seed+47 +test=reset +seed=47 +after_writes=5 \
@@ -151,6 +178,9 @@ TB_ARGS_top_err_desc := +verilator+seed+53 +test=chain +seed=53 +latency=40 \
 TB_ARGS_top_err_streamed := +verilator+seed+57 +test=chain +seed=57 +spec="@err=read:weight:30 \
   h=8 w=8 cin=48 cout=16 k=7 t=2 | @err=write:output:2 h=6 w=6 cin=230 cout=16 k=3 t=2 \
   | @err=read:input:7 @resp=decerr h=6 w=6 cin=230 cout=20 k=3"
+TB_ARGS_top_err_streamed_decerr := +verilator+seed+87 +test=chain +seed=87 +spec="@err=write:output:3 \
+  @resp=decerr h=6 w=6 cin=230 cout=16 k=3 t=2 | @err=read:weight:20 @resp=decerr h=8 w=8 cin=48 \
+  cout=32 k=7 t=2 | @err=write:membrane:1 @resp=decerr h=8 w=8 cin=48 cout=16 k=7"
 # A 1 x 1 map with a 7 x 7 kernel and no padding, then legal 1 x 1 layers with k = 7
 TB_ARGS_top_err_shape := +verilator+seed+56 +test=chain +seed=56 +spec="@desc=nopad h=1 w=1 \
   k=7 | h=1 w=1 k=7 t=3; cout=20 k=5 | @desc=nopad:1 h=4 w=4 k=3; k=7"
@@ -163,6 +193,17 @@ TB_ARGS_top_streamed_batch := +verilator+seed+81 +test=chain +seed=81 +timeout=4
   +spec="h=16 w=16 cin=512 cout=16 k=3 s=1 p=1 t=4 wi=4 density=0.5"
 TB_ARGS_top_err_masktable := +verilator+seed+55 +test=chain +seed=55 \
   +spec="@masktable=decrease h=8 w=8 | @masktable=rowfull:1 h=8 w=8; h=8 w=8"
+
+# Design review cases as the review states them: skewed contexts at T = 8 with idle SPUs (R2),
+# C_out of 1, 16, 17, 63, 65 and 512 with guard bands (R3), and a streamed C_in = 256 layer at
+# 95% sparsity and 250-cycle latency with its SPU utilization reported (R11)
+TB_ARGS_top_review_r2 := +verilator+seed+89 +test=chain +seed=89 +bp=10 +spec="h=12 w=12 cin=32 \
+  cout=16 t=8 density=0.5 later=0.02 | h=12 w=12 cin=32 cout=48 t=8 density=0.4 later=0"
+TB_ARGS_top_review_r3 := +verilator+seed+90 +test=chain +seed=90 +spec="h=6 w=6 t=1 cout=1 \
+  | h=6 w=6 t=1 cout=16 | h=6 w=6 t=1 cout=17 | h=6 w=6 t=1 cout=63 | h=6 w=6 t=1 cout=65 \
+  | h=6 w=6 t=1 cout=512"
+TB_ARGS_top_review_r11 := +verilator+seed+95 +test=chain +seed=95 +perf=events +timeout=8000000 \
+  +spec="h=16 w=16 cin=256 cout=64 k=3 t=2 density=0.05"
 
 # Performance against the requirements
 TB_ARGS_perf_target := +verilator+seed+61 +test=chain +seed=61 +perf=adds \

@@ -85,6 +85,17 @@ module tb_esn_mem;
   // Interrupt edge
   logic irq_q;
 
+  // Reads the chain rules out, such as data of a layer whose descriptor failed its checks
+  import "DPI-C" function int esn_read_check(
+    input int unsigned addr,
+    input int unsigned beats
+  );
+
+  always @(posedge clk_i) begin
+    if (rst_ni && m_axi_arvalid && m_axi_arready && esn_read_check(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0)
+      tb_error($sformatf("read burst at 0x%08x holds data that the chain must not read", m_axi_araddr));
+  end
+
   always @(posedge clk_i) begin
     irq_q <= irq_o;
     if (irq_o && !irq_q) irq_rise_cycle <= cycle;
