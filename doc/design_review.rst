@@ -5,8 +5,10 @@ The plan was reviewed before design work by readers who had no part in it
 and were given only the requirements and the plan. They worked concrete
 cases through it and reported faults they could show. A second reading of
 the plan added cases S1 to S6. The table keeps each case that held, the fix
-that was made and the test or run that covers it. A covering test marked
-*planned* is in the test plan and not yet in ``make test``.
+that was made and the test or run that covers it. Tests named ``top_*`` and
+``perf_*`` are in ``make test-top`` unless marked as in ``make
+test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
+``top_review_*`` test runs its case as the review states it.
 
 .. list-table::
    :header-rows: 1
@@ -34,46 +36,56 @@ that was made and the test or run that covers it. A covering test marked
      - No clear at allocation. The commit writes zero to the lanes it reads,
        and every bank is swept after reset and after a flush before the
        first allocation.
-     - ``unit-accum``; sweep assertion; ``top_contexts`` (empty timesteps
-       behind a heavy one); ``top_psum_hits``; ``perf_skew``
+     - ``unit-accum``; sweep assertion; ``top_review_r2`` (T = 8, a heavy
+       first timestep, C_out of 16 and 48 so that whole groups sit idle);
+       ``top_contexts`` (empty timesteps behind a heavy one);
+       ``top_psum_hits``; ``perf_skew``
    * - R3
      - A 2 to 16 channel layer ran all four groups, which read unwritten
        row pointer tables and wrote empty packets over real regions.
      - high
      - ``n_ob = ceil(C_out / 16)``. A group beyond it does no reads, pairs,
        commit or writes and only acknowledges windows.
-     - ``top_channels_narrow`` (C_out of 2, 5, 9, 15 and 16);
+     - ``top_review_r3`` (C_out of 1, 16, 17, 63, 65 and 512 on one map);
+       ``top_channels_narrow`` (C_out of 2, 5, 9, 15 and 16);
        ``top_channels`` (C_out of 1, 17, 37, 63, 65 and 128); guard bands
-       checked in both; ``top_channels_512`` in ``test-top-long``
+       around every output, membrane and count area checked in all of them;
+       ``top_channels_512`` in ``test-top-long``
    * - R4
      - A binner window starting at 4,294,960,000 us wraps, so every event
        closes a window or is dropped as backwards for 71 minutes.
      - high
      - Every time compare is modulo 2^32 against the window start, with
        window lengths below 2^31.
-     - binner wrap test (planned, with the binner)
+     - ``sensor_wrap`` (a stream starting 3,296 us before the wrap, checked
+       window by window against the model)
    * - R5
      - A still scene never closes the last window, so the inference hangs.
      - high
      - Time-marker words and a programmable idle timeout.
-     - binner still-scene tests (planned)
+     - ``sensor_still_markers`` (time markers only),
+       ``sensor_still_idle`` (pauses closed by the idle timeout)
    * - R6
      - Binner bitmaps keep power-up contents or a half-binned window after
        reset.
      - medium
      - Both bitmaps are swept after reset and on enable before ``tready``
        rises.
-     - binner reset test (planned)
+     - ``sensor_reset`` (reset in mid-window with a word presented in the
+       first cycle after reset, then the stream against the model)
    * - R7
      - With streamed weights an abort or AXI error waits for blocks the
        stopped DMA never fetches, so the drain never ends.
      - high
      - One flush path: stop new AR and AW, complete issued bursts, clear all
        control state, sweep the psums.
-     - ``unit-dma`` (flush in mid-traffic); ``top_abort_streamed_k7`` and
-       ``top_err_streamed`` (streamed layers); ``top_abort``,
-       ``top_abort_write``, ``top_err_read``, ``top_err_write``;
-       ``top_abort_streamed`` in ``test-top-long``
+     - ``unit-dma`` (flush in mid-traffic); streamed layers in
+       ``top_abort_streamed_k7``, ``top_abort_streamed_write``,
+       ``top_err_streamed`` and ``top_err_streamed_decerr``; resident
+       layers in ``top_abort``, ``top_abort_write``, ``top_abort_early``,
+       ``top_err_read`` and ``top_err_write``, and ``top_abort_streamed``
+       (resident despite its name) in ``test-top-long``. Each is followed by
+       a clean run checked against the model.
    * - R8
      - At one event per SPU cycle the target layer reaches only 17.5% of
        the 512-add peak.
@@ -90,8 +102,8 @@ that was made and the test or run that covers it. A covering test marked
      - S-Buffer in eight one-port banks; each SPU keeps its own mask index
        with three lookups per cycle.
      - ``perf_target``; ``perf_target_w8`` in ``test-top-long`` (8-bit
-       codewords, 0.266 of the peak against 0.268 at 4 bits); fetch-stall
-       report (planned)
+       codewords). Both print, per SPU, the share of cycles in which the
+       decoders are starved on S-Buffer reads.
    * - R10
      - EXT padding of 255 codewords per channel makes a 32-row window of
        8,192 beats against a ring of about 2,200, which deadlocks.
@@ -107,15 +119,18 @@ that was made and the test or run that covers it. A covering test marked
      - A group weight fetcher with full 16-beat bursts steering alternate
        blocks, up to 12 weight reads outstanding, and each streamed block
        run over every context of its batch.
-     - ``top_streamed_batch`` in ``test-top-long`` (C_in = 512, 250-cycle
-       latency); utilization report (planned)
+     - ``top_review_r11`` in ``test-top-long`` (C_in = 256, 3 x 3, 95%
+       sparsity, 250-cycle latency, SPU utilization printed);
+       ``top_streamed_batch`` in ``test-top-long`` (C_in = 512)
    * - R12
      - With T = 1 and a 50 us window the binner overwrote an input region
        the chain still read and started a busy chain.
      - high
      - Full flags per region set, start requests kept per set, the scan
        waits for a free set so the stream backpressures.
-     - binner short-window test (planned)
+     - ``sensor_backpressure`` (20 us windows with held words),
+       ``sensor_many`` (6,000 words of 40 us windows at T = 1) in
+       ``test-sensor-long``
    * - R13
      - H = W = 1, k = 7, pad 0 gives a negative output size that the shift
        turns into a large one.
@@ -123,8 +138,11 @@ that was made and the test or run that covers it. A covering test marked
      - Consistency checks (``H + 2p >= k``, ``W + 2p >= k``, output at most
        128) before any data access.
      - ``unit-seq`` (each descriptor check, no data access after the
-       descriptor); ``top_err_shape`` (this case, then legal 1 x 1 layers
-       with k = 7); ``top_err_desc``
+       descriptor); ``top_err_desc`` (every check); ``top_err_shape`` (this
+       case, then legal 1 x 1 layers with k = 7). The top-level testbench
+       fails any read burst that touches input, weight, mask or table data
+       of a layer whose descriptor fails, or of a layer after the one where
+       the chain stops.
    * - R14
      - After a reset of the block alone, a held R beat or unfinished W burst
        meets the first transfer.
@@ -150,7 +168,8 @@ that was made and the test or run that covers it. A covering test marked
        then stalls for good.
      - high
      - A start request per input set, served in fill order.
-     - binner long-chain test (planned, with the binner)
+     - ``sensor_many`` and ``sensor_backpressure`` (sets filling while a
+       chain runs)
    * - S3
      - The commit reads a psum row and writes zero to it in the same cycle
        of a 1R1W macro, whose read data is then undefined.
@@ -166,14 +185,17 @@ that was made and the test or run that covers it. A covering test marked
      - The first word after enable or after a timeout close sets the window
        start to its own timestamp; the backward and close tests apply to
        later words.
-     - binner still-scene test (planned, with the binner)
+     - ``sensor_still_idle`` (events after pauses closed by the idle
+       timeout)
    * - S5
      - A flush during a bitmap scan leaves the unscanned rows' events in the
        bitmap, to merge with a later window.
      - high
      - On a flush the binner holds ``tready`` low, sweeps both bitmaps,
        marks both input sets empty and restarts at timestep 0.
-     - binner abort-during-scan test (planned, with the binner)
+     - ``sensor_abort`` aborts a binner chain while the stream runs. The
+       testbench does not check that a scan is under way at the abort, so
+       the case is not known to be hit.
    * - S6
      - A corrupt directory offset that still increases makes a contiguous
        window read of 9,004 beats, which overflows the ring and hangs.

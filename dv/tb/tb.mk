@@ -29,7 +29,8 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_abort_early top_abort_streamed_k7 top_reset top_reset_write top_reset_points \
   top_reset_points_streamed top_err_read top_err_write top_err_streamed top_err_desc \
   top_err_shape top_err_malformed top_err_masktable perf_target perf_skew top_ext_chains \
-  top_pruned_blocks top_err_streamed_decerr top_abort_streamed_write top_review_r2 top_review_r3
+  top_pruned_blocks top_err_streamed_decerr top_abort_streamed_write top_review_r2 top_review_r3 \
+  top_maps_1x1
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11
@@ -102,6 +103,10 @@ TB_ARGS_top_channels_wide := +verilator+seed+40 +test=chain +seed=40 +spec="h=2 
   | h=3 w=2 cin=509 cout=33 k=3 t=1"
 TB_ARGS_top_maps := +verilator+seed+32 +test=chain +seed=32 +spec="h=1 w=1 cin=16 cout=16 k=3 \
   p=1 t=2; cout=20 k=1 | h=1 w=128 cin=8 cout=16 k=3 t=1 | h=128 w=1 cin=8 cout=16 k=3 t=1"
+# 1 x 1 maps under 3 x 3, 5 x 5 and 7 x 7 kernels with padding, spiking through the chain
+TB_ARGS_top_maps_1x1 := +verilator+seed+96 +test=chain +seed=96 +spec="h=1 w=1 cin=64 cout=32 k=3 \
+  p=1 t=4 density=0.8 $(TB_ACTIVE); cout=16 k=7 $(TB_ACTIVE); cout=20 k=1 $(TB_ACTIVE) | h=1 w=1 \
+  cin=128 cout=16 k=5 p=2 t=8 density=0.7 $(TB_ACTIVE)"
 # One mask entry per tile, so that timesteps update one membrane on consecutive cycles
 TB_ARGS_top_classifier_1x1 := +verilator+seed+30 +test=chain +seed=30 +spec="h=1 w=1 cin=32 \
   cout=10 k=1 t=4 cls=1 retain=1 density=0.5 | h=1 w=1 cin=16 cout=10 k=1 t=32 cls=1 retain=1 \
