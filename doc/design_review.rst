@@ -93,7 +93,7 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
      - Three aligned events per cycle from the merge, bundles of up to three
        events (at most four columns, distinct sub-banks), four sub-banks per
        bank, decoders drop positions that cannot map.
-     - ``perf_target`` (measures 26.8%, a listed known failure)
+     - ``perf_target`` (measures 28.5%, a listed known failure)
    * - R9
      - Row packets re-read per pair need 3 to 5 beats per cycle across the
        SPUs against under one from a one-port ring, and a shared mask index

@@ -81,8 +81,8 @@ plan describes the table and its results.
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 26.8% (26,153 cycles, 3,591,998 adds) | `make test-top`, test `perf_target` |
-| Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.84 | `make test-top`, test `perf_skew` |
+| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 28.5% (24,585 cycles, 3,591,998 adds) | `make test-top`, test `perf_target` |
+| Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.86 | `make test-top`, test `perf_skew` |
 | Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
 
 SPU utilization is the sum of `SPU_BUSY0` to `SPU_BUSY7` divided by eight
