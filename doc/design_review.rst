@@ -102,8 +102,9 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
      - S-Buffer in eight one-port banks; each SPU keeps its own mask index
        with three lookups per cycle.
      - ``perf_target``; ``perf_target_w8`` in ``test-top-long`` (8-bit
-       codewords). Both print, per SPU, the share of cycles in which the
-       decoders are starved on S-Buffer reads.
+       codewords, 0.278 of the peak against 0.285 at 4 bits). Both print,
+       per SPU, the share of cycles in which the decoders are starved on
+       S-Buffer reads (1.3% and 0.2% of SPU cycles).
    * - R10
      - EXT padding of 255 codewords per channel makes a 32-row window of
        8,192 beats against a ring of about 2,200, which deadlocks.
@@ -120,7 +121,8 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
        blocks, up to 12 weight reads outstanding, and each streamed block
        run over every context of its batch.
      - ``top_review_r11`` in ``test-top-long`` (C_in = 256, 3 x 3, 95%
-       sparsity, 250-cycle latency, SPU utilization printed);
+       sparsity, 250-cycle latency; SPU utilization 0.65 with no SPU cycle
+       waiting for a weight block);
        ``top_streamed_batch`` in ``test-top-long`` (C_in = 512)
    * - R12
      - With T = 1 and a 50 us window the binner overwrote an input region

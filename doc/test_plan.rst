@@ -218,6 +218,26 @@ with what their logs show.
      - ``test-top``, ``test-top-long``
      - See the results below
 
+Results
+~~~~~~~
+
+The last runs of both lists, each with ``JOBS=2`` on a shared 8-core machine
+whose load average stayed between 17 and 25, after a testbench build of
+about 8 minutes:
+
+=====================  =====  ======  =====  =====  ============
+Target                 Tests  Passed  Known  Other  Wall-clock
+=====================  =====  ======  =====  =====  ============
+``make test-top``      49     48      1      0      8.5 minutes
+``make test-top-long`` 16     16      0      0      11 minutes
+=====================  =====  ======  =====  =====  ============
+
+The known failure is ``perf_target`` at 0.285 of the 512-add peak against the
+required 0.35. ``top_review_r11`` reports an SPU utilization of 0.65 with no
+SPU cycle spent waiting for a weight block, and ``perf_target_w8`` reaches
+0.278 of the peak with the decoders starved on S-Buffer reads in 1.3% of SPU
+cycles (0.2% at 4 bits in ``perf_target``).
+
 A layer is streamed when its weights do not stay resident for a pass
 (``ceil(C_in / 16) * k^2`` above 128), for example ``C_in = 48`` with a 7 x 7
 kernel. Failing tests stay in their list and are named in ``TB_KNOWN_FAIL``
