@@ -33,7 +33,8 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_maps_1x1
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
-  perf_target_w8 top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11
+  perf_target_w8 top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
+  top_matrix_k3_bp
 
 # Known failures, one reason each:
 #   perf_target           the target layer reaches 0.285 of the 512-add peak, 0.35 is required
@@ -91,6 +92,9 @@ TB_ARGS_top_matrix_k1 := +verilator+seed+91 +test=chain +seed=91 +spec="$(call T
 TB_ARGS_top_matrix_k3 := +verilator+seed+92 +test=chain +seed=92 +spec="$(call TB_MATRIX,3,1)"
 TB_ARGS_top_matrix_k5 := +verilator+seed+93 +test=chain +seed=93 +spec="$(call TB_MATRIX,5,2)"
 TB_ARGS_top_matrix_k7 := +verilator+seed+94 +test=chain +seed=94 +spec="$(call TB_MATRIX,7,3)"
+# On this seed a STATUS read returns on the edge that raises irq_o after the sixth chain
+TB_ARGS_top_matrix_k3_bp := +verilator+seed+1003 +test=chain +seed=1003 +latency=312 +bp=39 \
+  +spec="$(call TB_MATRIX,3,1)"
 TB_ARGS_top_code_widths := +verilator+seed+25 +test=chain +seed=25 +spec="h=12 w=12 wi=3 wo=8 \
   | h=12 w=12 wi=5 wo=7 | h=12 w=12 wi=6 wo=6 | h=12 w=12 wi=7 wo=5 | h=12 w=12 wi=8 wo=4 \
   density=0.5"

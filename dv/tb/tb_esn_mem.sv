@@ -233,8 +233,11 @@ module tb_esn_mem;
       end
       for (int unsigned i = 0; i < PollInterval && !(use_irq && irq_o); i++) @(posedge clk_i);
     end
+    // The rise is recorded by a nonblocking assignment on the edge after irq_o rises. When
+    // the STATUS read returns on the edge that raises irq_o, this task resumes on that next
+    // edge ahead of the assignment, so it reads the record one edge later.
     if (use_irq) begin
-      @(posedge clk_i);
+      repeat (2) @(posedge clk_i);
       end_cycle = irq_rise_cycle;
     end else begin
       end_cycle = cycle;
