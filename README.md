@@ -179,8 +179,7 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | Item | Reason |
 |---|---|
 | Target-layer throughput is 31.9% of peak against 35% | Four changes were measured with `make tb-perf_target`. Loading windows while the tile's masks load moved the figure from 26.8% to 28.5%, and requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. Granting descriptor, row pointer, mask and window reads ahead of weight reads brought the first add from 2,088 to 1,288 cycles after START (29.5%). Running a resident layer one timestep per batch lets each context commit while the next ones compute, which removed the context waits and the gaps at tile changes and gave 31.9% (22,026 cycles). The requirement needs about 20,050 cycles. Of the remaining losses in the breakdown above, the launch is held by the mask filter and the accumulator in 18.5% of SPU cycles. The 16.5% without a window item lie almost entirely before the first add (1,306 cycles, spent reading the descriptor, the row pointer tables and then the masks and the window's directory and packets, each read taking about 250 cycles) and after the last add (2,332 cycles, where the last tile's final membranes alone are 2,048 write beats). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
-| `top_abort_streamed` (in `make test-top-long`) fails | The encoder's input_held and the neuron unit's encoder_stable checks fire in the clear cycle of the flush after an abort on a streamed layer. The checks need the clear cycle excluded, as was done for the encoder's write handshake; not yet rerun. Listed in `TB_KNOWN_FAIL`. |
-| `make test-top-long` is outside CI | Its last full run passed 9 of its 10 tests, with `top_abort_streamed` the known failure. |
+| `make test-top-long` is outside CI | Its 16 tests passed in the last full run, which took 11 minutes with `JOBS=2` on a shared machine. |
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
