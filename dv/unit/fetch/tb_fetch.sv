@@ -168,6 +168,14 @@ module tb_fetch_env
   int layer_starved;
   int layer_reads;
 
+  // A decoder with room for a whole row takes it by broadcast. After its own private row it
+  // may take later rows as private until the entries queued behind that row have drained, one
+  // a cycle, so we excuse a queue depth of cycles after its last private beat.
+  localparam int unsigned BeatSlots = 4;
+  localparam int unsigned PrivateWindow = 40;
+  int private_beats_left[NumStreams];
+  longint private_last_busy[NumStreams];
+
   task automatic fail(input string message);
     failures++;
     if (failures <= 20) begin
@@ -759,6 +767,7 @@ module tb_fetch_env
       weights_ready <= 1'b0;
       clear <= 1'b0;
       writer_active = 1'b0;
+      for (int col = 0; col < NumStreams; col++) private_beats_left[col] = 0;
     end else begin
       cycle++;
       cfg <= cfg_shadow;
@@ -770,6 +779,10 @@ module tb_fetch_env
         clear_request = 1'b0;
         flush_testbench();
         reads_in_flight.delete();
+        for (int col = 0; col < NumStreams; col++) begin
+          private_beats_left[col] = 0;
+          private_last_busy[col]  = cycle;
+        end
         writer_active = 1'b0;
         write_valid <= 1'b0;
         mask_start <= 1'b0;
@@ -890,6 +903,22 @@ module tb_fetch_env
 
         // Stream error pulses
         if (stream_error) seen_errors++;
+
+        // Private rows
+        for (int col = 0; col < NumStreams; col++) begin
+          if (private_beats_left[col] != 0) private_last_busy[col] = cycle;
+          if (u_dut.desc_valid[col] && u_dut.desc_private[col]) begin
+            int beats;
+            beats = int'(u_dut.record.beats[col]);
+            if (beats <= BeatSlots && beats <= int'(u_dut.beat_credit[col]) &&
+                cycle - private_last_busy[col] > PrivateWindow) begin
+              fail($sformatf("stream %0d: row taken as private with room for its %0d beats", col,
+                             beats));
+            end
+            private_beats_left[col] += beats;
+          end
+          if (u_dut.private_grant[col]) private_beats_left[col]--;
+        end
 
         // Coverage of the less common paths
         private_rows += $countones(u_dut.desc_valid & u_dut.desc_private);
