@@ -35,7 +35,7 @@ UNIT_LOGS := $(BUILD)/unit/logs
 # Parts of the test target, the longest first; an included test list adds its own
 TEST_PARTS := test-top model-check unit
 
-.PHONY: all lint elab test unit mutants synth clean
+.PHONY: all lint elab test unit mutants mutants-ci synth clean
 
 # Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
@@ -97,10 +97,11 @@ test:
 	@$(MAKE) --no-print-directory -k $(TEST_PARTS)
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the sources
-# (MUTANTS=m01,m02 picks rows)
-mutants:
-	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) \
-	  $(if $(MUTANTS),--only $(MUTANTS))
+# (MUTANTS=m01,m02 picks rows). mutants-ci takes the rows marked for CI. The script takes a
+# job slot from make for each row it runs beside its first.
+mutants mutants-ci:
+	+$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/$@ --jobs $(JOBS) \
+	  $(if $(filter mutants-ci,$@),--ci) $(if $(MUTANTS),--only $(MUTANTS))
 
 # ASAP7 synthesis and slow-corner timing through the OpenROAD flow in $(FLOW_HOME)
 SYN_TOP ?= esn_spu esn_group

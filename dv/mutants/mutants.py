@@ -13,6 +13,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -26,6 +27,7 @@ HEADER = (
 # Simulation models and the package carry no logic of their own
 SKIP_FILES = {"esn_pkg.sv", "esn_ram_1p.sv", "esn_ram_1r1w.sv", "esn_sync_reset.sv"}
 TOP_TEST = "tb-top_smoke"
+MAX_WAIVED = 2
 
 SKIP_LINE = re.compile(
     r"^(//|module|endmodule|import|input|output|inout|logic|wire|reg|bit|int|"
@@ -229,7 +231,10 @@ def run_one(row, build, limit):
     binary = (work / "build" / "tb" / "tb_esn_mem" if row["test"].startswith("tb-")
               else work / "build" / "unit" / row["test"][5:] / ("tb_" + row["test"][5:]))
     if status == 0:
-        return "survived", seconds
+        # A survivor that the table does not waive is tried for equivalence
+        if row["status"] == "waived":
+            return "survived", seconds
+        return prove(row, source, work, limit).replace("unproved", "survived"), seconds
     if not binary.exists():
         return "no-build", seconds
     # A kill is the testbench's own verdict: a FAIL line (mismatch or cycle watchdog) or an
@@ -240,31 +245,72 @@ def run_one(row, build, limit):
 
 
 def prove(row, source, work, limit):
-    # Equivalence of the mutated module with the original, read the same way by eqy
+    # Combinational equivalence of the mutated module with the original, their flops matched by
+    # name: every matched net must follow from the matched nets and inputs that feed it. The
+    # rest of the design is left out, so a fault that only unreachable states expose fails.
     top = pathlib.Path(row["file"]).stem
-    sections = []
+    script = []
     for name, root in (("gold", ROOT), ("gate", source)):
         files = " ".join(str(root / path) for path in rtl_sources())
-        sections.append(f"[{name}]\nread_slang --top {top} {files}\nprep -top {top}\nmemory_map\n")
-    # eqy's quicker sat strategy passed a changed flop input as equivalent, so every
-    # partition goes through sby
-    (work / "proof.eqy").write_text("\n".join(sections) + "\n[strategy sby]\nuse sby\ndepth 5\n")
-    command = ["eqy", "-f", "-j", "2", "-d", str(work / "proof"), str(work / "proof.eqy")]
-    status = execute(command, work / "proof.log", limit)
+        script += [f"read_slang --top {top} {files}", f"prep -flatten -top {top}", "memory_map",
+                   "async2sync", "opt_clean", f"rename {top} {name}", f"design -stash {name}"]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_simple",
+               "equiv_status -assert"]
+    (work / "proof.ys").write_text("\n".join(script) + "\n")
+    status = execute(["yosys", "-q", "-l", str(work / "proof.log"), str(work / "proof.ys")],
+                     work / "proof.out", limit)
     if status is None:
         return "timeout"
     return "equivalent" if status == 0 else "unproved"
 
 
+class Slots:
+    """Job slots shared with make's FIFO jobserver, so rows fill the slots other goals leave.
+
+    The slot make gave this script is one of them. Outside make the pool size alone limits.
+    """
+
+    def __init__(self):
+        found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(found.group(1), os.O_RDWR) if found else None
+        self.own = threading.Semaphore(1)
+
+    def take(self):
+        if self.own.acquire(blocking=False):
+            return b""
+        return os.read(self.fifo, 1) if self.fifo is not None else None
+
+    def give(self, token):
+        if token == b"":
+            self.own.release()
+        elif token:
+            os.write(self.fifo, token)
+
+
 def run(args):
-    rows = [row for row in read_table() if not args.ci or row["ci"] == "yes"]
+    table = read_table()
+    waived = [row["id"] for row in table if row["status"] == "waived"]
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows waived ({', '.join(waived)}), at most {MAX_WAIVED} may be")
+        return 1
+    rows = [row for row in table if not args.ci or row["ci"] == "yes"]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
+    slots = Slots()
+
+    def run_in_slot(row):
+        token = slots.take()
+        try:
+            return run_one(row, build, args.timeout)
+        finally:
+            slots.give(token)
+
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(run_one, row, build, args.timeout): row for row in rows}
+        futures = {pool.submit(run_in_slot, row): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             result, seconds = future.result()
