@@ -42,7 +42,7 @@ TEST_PARTS := test-top model-check unit
 -include dv/tb/tb.mk
 -include dv/tb/sensor.mk
 
-all: lint elab test
+all: lint elab test mutants-ci
 
 lint: $(addprefix lint-verilator-,$(TOPS)) $(addprefix lint-slang-,$(TOPS))
 

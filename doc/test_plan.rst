@@ -114,51 +114,68 @@ Mutants
 
 We check the testbenches themselves with 30 deliberate one-line faults in
 the RTL, listed in ``dv/mutants/mutants.tsv`` with the old text, the new text
-and the test that should catch each one. ``dv/mutants/mutants.py draw`` took
-the lines with ``shuf`` from every RTL file of ``esn_mem`` except the package
-and the RAM and reset-synchronizer models, 15 from control logic (state,
-valid, ready, enable, clear, count and pointer lines) and 15 from the
-datapath. Each line's fault comes from a fixed list of operators: ``==`` and
-``!=`` swapped, ``&&`` and ``||`` swapped, ``&`` and ``|`` swapped, ``+`` and
-``-`` swapped, a comparison made strict or non-strict, a constant flipped, a
-negation dropped or an ``if`` condition inverted. Reset branches are not
-drawn from, because the clear path reloads the same flops. The test of a
-line is the smallest unit testbench that compiles its file, or
-``tb-top_smoke`` for a file no unit testbench covers. No line of
-``esn_group``, ``esn_core`` or ``esn_mem`` was drawn, so every row has a
-unit test. The ``ci`` column marks the rows whose testbench passes on the
-unchanged design, which is every row so far.
+and the test that should catch each one. A mutant is a test bug applied to a
+copy of the sources, never a switch in the product. ``dv/mutants/mutants.py
+draw`` takes the lines with ``shuf`` from every RTL file of the two tops
+except the package and the RAM and reset-synchronizer models, 15 from
+control logic (state, valid, ready, enable, clear, count and pointer lines)
+and 15 from the datapath. Each line's fault comes from a fixed list of
+operators: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``&`` and
+``|`` swapped, ``+`` and ``-`` swapped, a comparison made strict or
+non-strict, a constant flipped, a negation dropped or an ``if`` condition
+inverted. Reset branches are not drawn from, because the clear path reloads
+the same flops. The test of a line is the smallest unit testbench that
+compiles its file, or ``tb-top_smoke`` for a file no unit testbench covers.
+
+The table was committed before its first run. A row leaves it only when it
+no longer builds or its line is gone, and a later draw with a new seed only
+adds rows until each kind has 15 live rows again. When the fetch unit, the
+accumulator and the encoder were split and the queues moved to
+``esn_fifo``, the lines of m01, m03, m04, m10, m13 and m28 were gone, so
+those rows left the table and ``mutants.py draw --seed 2`` added m31 to m36.
+Rows whose line only moved to another file keep their fault.
 
 ``make mutants`` copies the sources for every row, finds the line in the
 copy by its old text (in its file, or in the one RTL file it has moved to),
 replaces it and runs the test there. A row is killed only when the testbench
 fails it by its own means: a mismatch against its reference, a checker
 assertion or its cycle watchdog. A build error, a simulator error and the
-wall-clock limit of 2,400 s per row are not kills. A row marked equivalent
-is not simulated. Instead ``eqy`` must prove the mutated module equivalent
-to the original. A survivor fails the target unless the table waives it
-with a reason, and at most two rows may be waived.
+wall-clock limit of 2,400 s per row are not kills.
 
-The table was committed before its first run. A row leaves it only when it
-no longer builds or its line is gone, and a later draw with a new seed only
-adds rows until each kind has 15 live rows again.
+A survivor that the table does not waive is then checked for equivalence
+with Yosys. The mutated module and the original are each read alone and
+flattened, ``equiv_make`` pairs every net and flop by name, and
+``equiv_simple`` must prove each pair equal from the paired nets and inputs
+that feed it, or ``equiv_status -assert`` fails the row. The flops are cut
+points, so this is a complete proof for any state the two modules share,
+and a fault that only an unreachable state shows stays unproved. A row
+marked equivalent is only proved, not simulated. The check reports the
+killed row m22, whose fault changes a flop input, as not equivalent. A
+survivor fails the target unless the table waives it with a reason, and at
+most two rows may be waived.
 
-The table's status column holds each row's last result or its waiver. The
-rows were run by ``make mutants`` in parts on a shared 8-core machine.
+The ``ci`` column marks the rows whose testbench passes on the unchanged
+design. ``make mutants-ci`` runs those rows and is part of the test command.
+The script takes a job slot from make for each row it runs beside its
+first, so the rows fill the slots that the rest of the command leaves free.
+
+Row m08 survived until ``tb_fetch`` gained its broadcast check. The check
+fails when a decoder takes a row as private although it has beat credit
+for the whole row and has had no private row of its own for 40 cycles,
+which the fault causes in the cycle after every end-of-pair entry.
+
+The status column holds each row's result or its waiver. The results below
+are from one run of ``make mutants-ci`` with ``JOBS=2`` on a shared 8-core
+machine, which took 16.8 minutes of wall-clock time for its 29 rows.
 
 ==========================  =====  ==========================================
 Result                      Rows   Notes
 ==========================  =====  ==========================================
-Killed by its test          24     m25 only after the in-order release case
-                                   was added to ``tb_wfetch``
-Proved equivalent (eqy)     3      m23, m26 and m28
+Killed by its test          25     m08 only after the broadcast check was
+                                   added to ``tb_fetch``
+Proved equivalent           2      m23 and m26, in 32 s and 2 s
 Waived                      2      m18 and m30, each with its reason in the
                                    table
-Survived                    1      m08, which fails ``make mutants``
+Not run                     1      m35, whose testbench ``unit-binner`` does
+                                   not build on the unchanged design
 ==========================  =====  ==========================================
-
-One run of 26 simulated rows, three at a time, took 15.6 minutes of
-wall-clock time. The ``eqy`` proofs took 15 to 27 minutes each, because
-every partition of the module (434 to 1,076 of them) is proved through
-``sby``. The proof flow was checked on the killed row m22, where ``eqy``
-reports the changed flop as not equivalent.

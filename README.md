@@ -57,7 +57,7 @@ Software uses `include/esn_regs.h`.
 
 The test command is
 
-    make lint elab test
+    make lint elab test mutants-ci
 
 `.ci/run` installs what is missing and runs it. `make test` runs every unit
 testbench (`make unit-<name>`), the reference model's own checks
@@ -74,8 +74,10 @@ and run while the top-level testbench builds, and the top-level tests run
 
 `make mutants` runs the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv`, each on a copy of the sources, against the unit
-testbench that should catch it. It is not part of `make test`, and the test
-plan describes the table and its results.
+testbench that should catch it, and `make mutants-ci` runs the rows whose
+testbench passes on the unchanged design. Those rows take their job slots
+from the same pool as the rest of the command. The test plan describes the
+table and its results.
 
 ## Measured results
 
@@ -144,7 +146,7 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | `make test-top-long` is outside CI | Its last full run passed 9 of its 10 tests, with `top_abort_streamed` the known failure. |
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
-| `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
+| Mutant row m35 is not run | Its testbench, `unit-binner`, does not build on the unchanged design, because its file list lacks the FIFO checker that `rtl/checkers/esn_bind.sv` binds. The row is marked outside CI until the testbench passes. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
 | `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
 | `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks now running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build: Verilator's conversion of the full design is single-threaded (about 4 minutes here on a loaded machine, 12 during this run), followed by about 390 C++ files. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. |
