@@ -170,7 +170,7 @@ module tb_fetch_env
 
   // A decoder with room for a whole row takes it by broadcast. After its own private row it
   // may take later rows as private until the entries queued behind that row have drained, one
-  // a cycle, so we excuse a queue depth of cycles after its last private beat.
+  // a cycle, so we excuse 40 cycles (the queue holds 34) after its last private beat.
   localparam int unsigned BeatSlots = 4;
   localparam int unsigned PrivateWindow = 40;
   int private_beats_left[NumStreams];
@@ -912,8 +912,8 @@ module tb_fetch_env
             beats = int'(u_dut.record.beats[col]);
             if (beats <= BeatSlots && beats <= int'(u_dut.beat_credit[col]) &&
                 cycle - private_last_busy[col] > PrivateWindow) begin
-              fail($sformatf("stream %0d: row taken as private with room for its %0d beats", col,
-                             beats));
+              fail($sformatf(
+                   "stream %0d: row taken as private with room for its %0d beats", col, beats));
             end
             private_beats_left[col] += beats;
           end
