@@ -234,7 +234,8 @@ def run_one(row, build, limit):
         # A survivor that the table does not waive is tried for equivalence
         if row["status"] == "waived":
             return "survived", seconds
-        return prove(row, source, work, limit).replace("unproved", "survived"), seconds
+        result = prove(row, source, work, limit).replace("unproved", "survived")
+        return result, time.time() - start
     if not binary.exists():
         return "no-build", seconds
     # A kill is the testbench's own verdict: a FAIL line (mismatch or cycle watchdog) or an
@@ -292,7 +293,8 @@ def run(args):
     table = read_table()
     waived = [row["id"] for row in table if row["status"] == "waived"]
     if len(waived) > MAX_WAIVED:
-        print(f"mutants: {len(waived)} rows waived ({', '.join(waived)}), at most {MAX_WAIVED} may be")
+        print(f"mutants: {len(waived)} rows waived ({', '.join(waived)}), "
+              f"at most {MAX_WAIVED} may be")
         return 1
     rows = [row for row in table if not args.ci or row["ci"] == "yes"]
     if args.only:
