@@ -143,8 +143,9 @@ assertion or its cycle watchdog. A build error, a simulator error and the
 wall-clock limit of 2,400 s per row are not kills.
 
 A survivor that the table does not waive is then checked for equivalence
-with Yosys. The mutated module and the original are each read alone and
-flattened, ``equiv_make`` pairs every net and flop by name, and
+with Yosys. The mutated module and the original are each elaborated with
+their submodules and flattened, ``equiv_make`` pairs every named net and
+flop by name, and
 ``equiv_simple`` must prove each pair equal from the paired nets and inputs
 that feed it, or ``equiv_status -assert`` fails the row. The flops are cut
 points, so this is a complete proof for any state the two modules share,
