@@ -102,9 +102,11 @@ mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) \
 	  $(if $(MUTANTS),--only $(MUTANTS))
 
-# ASAP7 synthesis and slow-corner timing through the OpenROAD flow in $(FLOW_HOME)
+# ASAP7 synthesis and slow-corner timing through the OpenROAD flow in $(FLOW_HOME).
+# The flow runs serially (-j1) because its rule for the Yosys netlist and SDC names two
+# targets, and a parallel make starts two identical Yosys runs on the same files.
 SYN_TOP ?= esn_spu esn_group
-SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+SYN_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   ESN_ROOT=$(CURDIR) SYN_TOP=$* WORK_HOME=$(abspath $(BUILD))/syn FLOW_VARIANT=base NUM_CORES=$(JOBS)
 
 synth: $(addprefix synth-,$(SYN_TOP))
