@@ -251,17 +251,46 @@ module esn_fetch_dispatch
 
   // Span of the delivered columns. Channels ascend with the column index in a legal block,
   // but we take the true minimum and maximum so a block with idx0 > idx1 cannot hang a stream.
+  // Every pair of columns is compared at once and the delivered column that beats all others is
+  // selected, so the span is a few gates behind the delivery decision rather than a chain of
+  // eight compare-and-select steps. Ties go to the higher column for the start and to either
+  // column for the end, where only the value counts.
+  col_vec_t start_pick;
+  col_vec_t end_pick;
+
   always_comb begin
-    start_beat = '1;
+    for (int col = 0; col < NumStreams; col++) begin
+      start_pick[col] = deliver[col];
+      end_pick[col]   = deliver[col];
+      for (int other = 0; other < NumStreams; other++) begin
+        if (other < col) begin
+          if (deliver[other] && record.first[other] < record.first[col]) begin
+            start_pick[col] = 1'b0;
+          end
+          if (deliver[other] && record.last[other] >= record.last[col]) begin
+            end_pick[col] = 1'b0;
+          end
+        end else if (other > col) begin
+          if (deliver[other] && record.first[other] <= record.first[col]) begin
+            start_pick[col] = 1'b0;
+          end
+          if (deliver[other] && record.last[other] > record.last[col]) begin
+            end_pick[col] = 1'b0;
+          end
+        end
+      end
+    end
+
+    start_beat = '0;
     end_beat   = '0;
     start_addr = '0;
     for (int col = 0; col < NumStreams; col++) begin
-      if (deliver[col] && record.first[col] <= start_beat) begin
-        start_beat = record.first[col];
-        start_addr = record.addr[col];
+      if (start_pick[col]) begin
+        start_beat |= record.first[col];
+        start_addr |= record.addr[col];
       end
-      if (deliver[col] && record.last[col] > end_beat) begin
-        end_beat = record.last[col];
+      if (end_pick[col]) begin
+        end_beat |= record.last[col];
       end
     end
   end

@@ -262,11 +262,20 @@ module esn_fetch_header
   end
 
   // Stage 6: ring wrap, then into the row queue
-  row_record_t records_q[RowTokens];
-  logic [$clog2(RowTokens)-1:0] record_write_ptr_q;
-  logic [$clog2(RowTokens)-1:0] record_read_ptr_q;
+  // The queue's head is a register of its own, loaded from the ring or straight from the push, so
+  // the dispatcher's row decisions start at a flop rather than behind the read-pointer mux.
+  localparam int unsigned RingEntries = RowTokens - 1;
+  localparam int unsigned RingPtrWidth = $clog2(RingEntries);
+
+  row_record_t records_q[RingEntries];
+  row_record_t record_head_q;
+  logic [RingPtrWidth-1:0] record_write_ptr_q;
+  logic [RingPtrWidth-1:0] record_read_ptr_q;
   logic [TokenWidth-1:0] record_count_q;
   row_record_t record_push;
+  logic record_ring_push;
+  logic record_head_push;
+  logic record_ring_pop;
 
   always_comb begin
     record_push.end_of_pair = h5_eop_q;
@@ -286,9 +295,20 @@ module esn_fetch_header
     end
   end
 
+  // Head and ring steering
+  assign record_ring_pop = record_pop && record_count_q > TokenWidth'(1);
+  assign record_head_push = h5_valid_q && (record_count_q == '0
+      || (record_count_q == TokenWidth'(1) && record_pop));
+  assign record_ring_push = h5_valid_q && !record_head_push;
+
   always_ff @(posedge clk_i) begin
-    if (h5_valid_q) begin
+    if (record_ring_push) begin
       records_q[record_write_ptr_q] <= record_push;
+    end
+    if (record_head_push) begin
+      record_head_q <= record_push;
+    end else if (record_ring_pop) begin
+      record_head_q <= records_q[record_read_ptr_q];
     end
   end
 
@@ -302,19 +322,19 @@ module esn_fetch_header
       record_read_ptr_q <= '0;
       record_count_q <= '0;
     end else begin
-      if (h5_valid_q) begin
-        record_write_ptr_q <= (record_write_ptr_q == ($clog2(RowTokens))'(RowTokens - 1)) ? '0 :
+      if (record_ring_push) begin
+        record_write_ptr_q <= (record_write_ptr_q == RingPtrWidth'(RingEntries - 1)) ? '0 :
             record_write_ptr_q + 1'b1;
       end
-      if (record_pop) begin
-        record_read_ptr_q <= (record_read_ptr_q == ($clog2(RowTokens))'(RowTokens - 1)) ? '0 :
+      if (record_ring_pop) begin
+        record_read_ptr_q <= (record_read_ptr_q == RingPtrWidth'(RingEntries - 1)) ? '0 :
             record_read_ptr_q + 1'b1;
       end
       record_count_q <= record_count_q + TokenWidth'(h5_valid_q) - TokenWidth'(record_pop);
     end
   end
 
-  assign header_dispatch_record_o = records_q[record_read_ptr_q];
+  assign header_dispatch_record_o = record_head_q;
   assign header_dispatch_valid_o = record_count_q != '0;
   assign header_fetch_idle_o = !h1_valid_q && !h2_valid_q && !h3_valid_q && !h4_valid_q &&
       !h5_valid_q && record_count_q == '0;

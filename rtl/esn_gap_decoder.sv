@@ -69,6 +69,29 @@ module esn_gap_decoder
     logic [3:0] beats;
   } desc_t;
 
+  // Layer settings
+  // The settings are copied into local flops every cycle. They change only between layers, long
+  // before the first row arrives, and the copy keeps the layer input off the stage 4 drop logic.
+  typedef struct packed {
+    logic [CodeWidthWidth-1:0] code_width;
+    logic [SizeWidth-1:0]      in_width;
+    logic [SizeWidth-1:0]      out_width;
+    logic [PadWidth-1:0]       pad;
+    logic                      stride2;
+  } settings_t;
+
+  settings_t settings_q;
+
+  always_ff @(posedge clk_i) begin
+    settings_q <= '{
+        code_width: code_width_i,
+        in_width: in_width_i,
+        out_width: out_width_i,
+        pad: pad_i,
+        stride2: stride2_i
+    };
+  end
+
   function automatic logic [QueueIndexWidth-1:0] next_index(logic [QueueIndexWidth-1:0] index);
     return (index == QueueIndexWidth'(QueueDepth - 1)) ? '0 : index + 1'b1;
   endfunction
@@ -257,7 +280,7 @@ module esn_gap_decoder
   logic row_load;
 
   // The code width is fixed for a layer, so its multiples come from flops
-  assign width = code_width_i;
+  assign width = settings_q.code_width;
 
   always_ff @(posedge clk_i) begin
     ones <= 8'hff >> (4'd8 - width);
@@ -318,7 +341,7 @@ module esn_gap_decoder
       cur_valid_q <= 1'b1;
       cur_first_q <= 1'b1;
       cur_row_q <= decode_row;
-      cur_pad_kc_q <= $signed({2'b00, pad_i}) - $signed({1'b0, decode_kernel_col});
+      cur_pad_kc_q <= $signed({2'b00, settings_q.pad}) - $signed({1'b0, decode_kernel_col});
       cur_offset_q <= decode_bit_offset;
       cur_left_q <= decode_count;
       cur_beats_q <= decode_beats;
@@ -539,14 +562,15 @@ module esn_gap_decoder
     killed = dead_base;
     group_error = 1'b0;
     for (int i = 0; i < Codewords; i++) begin
-      bad[i] = s4_spike_q[i] && (s4_col_q[i] >= ColWidth'(in_width_i));
+      bad[i] = s4_spike_q[i] && (s4_col_q[i] >= ColWidth'(settings_q.in_width));
       if (bad[i] && !killed) begin
         group_error = 1'b1;
       end
       killed = killed || bad[i];
-      out_col = stride2_i ? (s4_out_col_q[i] >>> 1) : s4_out_col_q[i];
+      out_col = settings_q.stride2 ? (s4_out_col_q[i] >>> 1) : s4_out_col_q[i];
       keep[i] = s4_spike_q[i] && !killed && !s4_out_col_q[i][SignedColWidth-1] &&
-          !(stride2_i && s4_out_col_q[i][0]) && (out_col < SignedColWidth'(out_width_i));
+          !(settings_q.stride2 && s4_out_col_q[i][0]) &&
+          (out_col < SignedColWidth'(settings_q.out_width));
     end
   end
 
@@ -609,19 +633,40 @@ module esn_gap_decoder
   end
 
   // Stream FIFO, shifted so the three heads come straight from flops
-  stream_entry_t out_q[OutDepth];
-  int unsigned out_keep;
+  // The next contents are prepared for each of the four pop counts, because the pop comes late
+  // from the launch's merge. The pop only selects among them.
+  localparam int unsigned PopCounts = 4;
 
-  assign out_keep = int'(out_count_q) - int'(pop_i);
+  stream_entry_t                                out_q      [OutDepth];
+  stream_entry_t [PopCounts-1:0][OutDepth-1:0] out_next;
+  logic          [PopCounts-1:0][OutDepth-1:0] out_load;
+
+  always_comb begin
+    for (int pop = 0; pop < PopCounts; pop++) begin
+      for (int entry = 0; entry < OutDepth; entry++) begin
+        out_next[pop][entry] = out_q[entry];
+        out_load[pop][entry] = 1'b0;
+        if (entry + pop < int'(out_count_q)) begin
+          if (pop != 0 && entry + pop < OutDepth) begin
+            out_next[pop][entry] = out_q[entry+pop];
+            out_load[pop][entry] = 1'b1;
+          end
+        end else begin
+          for (int index = 0; index < Codewords; index++) begin
+            if (entry + pop == int'(out_count_q) + index && GroupWidth'(index) < push_count) begin
+              out_next[pop][entry] = push_entries[index];
+              out_load[pop][entry] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < OutDepth; entry++) begin
-      if (entry < int'(out_keep)) begin
-        if (pop_i != 2'd0) begin
-          out_q[entry] <= out_q[entry+int'(pop_i)];
-        end
-      end else if (entry - int'(out_keep) < int'(push_count)) begin
-        out_q[entry] <= push_entries[entry-int'(out_keep)];
+      if (out_load[pop_i][entry]) begin
+        out_q[entry] <= out_next[pop_i][entry];
       end
     end
   end

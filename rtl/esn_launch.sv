@@ -159,7 +159,6 @@ module esn_launch
 
   // Selection
   logic [Streams-1:0][Heads-1:0] head_emit;
-  logic [Streams-1:0][Heads-1:0] head_take;
   logic [Streams-1:0]            stream_done;
   logic                          pair_end;
   logic                          out_load;
@@ -174,26 +173,26 @@ module esn_launch
       end
     end
     pair_end = fetch_launch_tag_valid_i && (&stream_done);
-    for (int s = 0; s < Streams; s++) begin
-      for (int i = 0; i < Heads; i++) begin
-        head_take[s][i] = head_emit[s][i] || (pair_end && head_first_end[s][i]);
-      end
-    end
   end
 
   // Pops
-  // Taken heads form a prefix of each stream, so the pop count is the index
-  // of the first head that stays.
+  // Emitted heads form a prefix of each stream. At a pair end every live head is emitted and the
+  // end marker goes too, so that count comes from the heads alone and the late pair end only
+  // selects between the two counts.
+  logic [Streams-1:0][PopWidth-1:0] emit_pop;
+  logic [Streams-1:0][PopWidth-1:0] end_pop;
+
   assign out_load = !launch_im2col_valid_o || im2col_launch_ready_i;
 
   always_comb begin
     for (int s = 0; s < Streams; s++) begin
-      launch_fetch_pop_o[s] = '0;
-      if (out_load) begin
-        for (int i = 0; i < Heads; i++) begin
-          if (head_take[s][i]) launch_fetch_pop_o[s] = PopWidth'(i + 1);
-        end
+      emit_pop[s] = '0;
+      end_pop[s]  = '0;
+      for (int i = 0; i < Heads; i++) begin
+        if (head_emit[s][i]) emit_pop[s] = PopWidth'(i + 1);
+        if (head_live[s][i] || head_first_end[s][i]) end_pop[s] = PopWidth'(i + 1);
       end
+      launch_fetch_pop_o[s] = !out_load ? '0 : pair_end ? end_pop[s] : emit_pop[s];
     end
   end
 
