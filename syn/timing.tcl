@@ -54,3 +54,43 @@ if {![regexp -line {^\S.*\s(-?\d+)\s*$} $summary -> slack]} {
 puts "synth $::env(DESIGN_NAME): cells $cells, macros $macros, worst setup slack $slack ps at WC"
 puts $summary
 report_checks -path_delay max -scenes WC -fields {fanout} -digits 0
+
+# Failing endpoints grouped by start and end register, worst first
+proc register_name {pin} {
+  set name [lindex [split $pin /] 0]
+  regsub {\$_.*$} $name {} name
+  regsub {(\[\d+\])+$} $name {} name
+  return $name
+}
+
+sta::redirect_string_begin
+report_checks -path_delay max -scenes WC -group_path_count 100000 -endpoint_path_count 1 \
+  -slack_max 0 -format summary -digits 0
+set failing [sta::redirect_string_end]
+
+set groups [dict create]
+foreach line [split $failing "\n"] {
+  if {![regexp {^(\S+)\s+\(\S+\)\s+(\S+)\s+\(\S+\)\s+(-?\d+)\s*$} $line -> from to path_slack]
+      || [string index $path_slack 0] ne "-"} {
+    continue
+  }
+  set key "[register_name $from] -> [register_name $to]"
+  if {[dict exists $groups $key]} {
+    lassign [dict get $groups $key] worst count
+    dict set groups $key [list [expr {min($worst, $path_slack)}] [incr count]]
+  } else {
+    dict set groups $key [list $path_slack 1]
+  }
+}
+if {$slack < 0 && [dict size $groups] == 0} {
+  fail "worst slack $slack ps but no failing path parsed"
+}
+set rows {}
+dict for {key value} $groups {
+  lappend rows [list {*}$value $key]
+}
+puts "failing endpoints by start and end register: [llength [dict keys $groups]] groups"
+foreach row [lsort -integer -index 0 $rows] {
+  lassign $row worst count key
+  puts [format "%6d ps %6d endpoints  %s" $worst $count $key]
+}
