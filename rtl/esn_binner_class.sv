@@ -38,10 +38,8 @@ module esn_binner_class
   logic [BeatWidthCount-1:0] beats_left_q;
   logic [ChannelWidth-1:0] words_left_q;
   logic [1:0] word_index_q;
-  beat_t queue_q[QueueDepth];
-  logic [QueueWidth-1:0] queue_write_q;
-  logic [QueueWidth-1:0] queue_read_q;
-  logic [QueueWidth:0] queue_count_q;
+  logic queue_valid;
+  beat_t queue_head;
   logic [QueueWidth:0] reserved_q;
 
   logic [2:0] request_beats;
@@ -67,7 +65,7 @@ module esn_binner_class
 
   // Words onto the port
   assign port_free = !m_axis_cls_tvalid_o || m_axis_cls_tready_i;
-  assign word_load = active_q && !frame_stop && (queue_count_q != '0) && port_free;
+  assign word_load = active_q && !frame_stop && queue_valid && port_free;
   assign frame_last = (words_left_q == ChannelWidth'(1));
   assign beat_pop = word_load && ((word_index_q == 2'(WordsPerBeat - 1)) || frame_last);
 
@@ -78,18 +76,12 @@ module esn_binner_class
       beats_left_q <= '0;
       words_left_q <= '0;
       word_index_q <= '0;
-      queue_write_q <= '0;
-      queue_read_q <= '0;
-      queue_count_q <= '0;
       reserved_q <= '0;
     end else if (frame_stop) begin
       active_q <= 1'b0;
       beats_left_q <= '0;
       words_left_q <= '0;
       word_index_q <= '0;
-      queue_write_q <= '0;
-      queue_read_q <= '0;
-      queue_count_q <= '0;
       reserved_q <= '0;
     end else begin
       if (seq_bin_class_start_i) begin
@@ -103,13 +95,6 @@ module esn_binner_class
         read_addr_q  <= read_addr_q + addr_t'({request_beats, 4'h0});
         beats_left_q <= beats_left_q - BeatWidthCount'(request_beats);
       end
-      if (beat_push) begin
-        queue_write_q <= queue_write_q + 1'b1;
-      end
-      if (beat_pop) begin
-        queue_read_q <= queue_read_q + 1'b1;
-      end
-      queue_count_q <= queue_count_q + (QueueWidth + 1)'(beat_push) - (QueueWidth + 1)'(beat_pop);
       reserved_q <= reserved_q + (request_fire ? (QueueWidth + 1)'(request_beats) : '0) -
           (QueueWidth + 1)'(beat_pop);
       if (word_load) begin
@@ -122,14 +107,24 @@ module esn_binner_class
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_push) begin
-      queue_q[queue_write_q] <= dma_class_read_data_i;
-    end
-  end
+  // Count beats, with room reserved by the requests
+  esn_fifo #(
+      .entry_t(beat_t),
+      .Depth  (QueueDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (frame_stop),
+      .push_i     (beat_push),
+      .push_data_i(dma_class_read_data_i),
+      .pop_i      (beat_pop),
+      .valid_o    (queue_valid),
+      .head_o     (queue_head),
+      .full_o     (),
+      .count_o    ()
+  );
 
   // Output register, kept through a flush until the word is taken
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_axis_cls_tvalid_o <= 1'b0;
@@ -138,7 +133,7 @@ module esn_binner_class
     end else if (word_load) begin
       m_axis_cls_tvalid_o <= 1'b1;
       m_axis_cls_tlast_o  <= frame_last;
-      m_axis_cls_tdata_o  <= queue_q[queue_read_q][32*word_index_q+:32];
+      m_axis_cls_tdata_o  <= queue_head[32*word_index_q+:32];
     end else if (m_axis_cls_tready_i) begin
       m_axis_cls_tvalid_o <= 1'b0;
       m_axis_cls_tlast_o  <= 1'b0;

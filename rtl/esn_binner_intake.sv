@@ -1,5 +1,5 @@
-// Address-event intake and time windows. Words wait in a two-entry queue, so tready comes from a
-// register, and the head word is judged against the window start s and end s + L with one 32-bit
+// Address-event intake and time windows. Words wait in a two-entry queue, so tready comes from its
+// count, and the head word is judged against the window start s and end s + L with one 32-bit
 // subtract each. A word past the end closes the window and stays at the head until the next
 // window's bitmap is free, which walks through empty windows one close every two cycles.
 // In-range events leave as registered bit writes for the bitmap of the open window.
@@ -51,12 +51,10 @@ module esn_binner_intake
     logic [31:0] timestamp;
   } aer_word_t;
 
-  aer_word_t queue_q[QueueDepth];
-  logic queue_write_q;
-  logic queue_read_q;
-  logic [1:0] queue_count_q;
+  aer_word_t word;
   aer_word_t head;
   logic head_valid;
+  logic queue_full;
   logic accept;
   logic consume;
 
@@ -91,42 +89,31 @@ module esn_binner_intake
   assign run = regs_all_enable_i && !seq_bin_flushing_i && !scan_intake_sweeping_i;
 
   // Word queue
-  assign s_axis_aer_tready_o = run && (queue_count_q != 2'(QueueDepth));
+  assign s_axis_aer_tready_o = run && !queue_full;
   assign accept = s_axis_aer_tvalid_i && s_axis_aer_tready_o;
-  assign head = queue_q[queue_read_q];
-  assign head_valid = (queue_count_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_write_q <= 1'b0;
-      queue_read_q  <= 1'b0;
-      queue_count_q <= '0;
-    end else if (restart) begin
-      queue_write_q <= 1'b0;
-      queue_read_q  <= 1'b0;
-      queue_count_q <= '0;
-    end else begin
-      if (accept) begin
-        queue_write_q <= !queue_write_q;
-      end
-      if (consume) begin
-        queue_read_q <= !queue_read_q;
-      end
-      queue_count_q <= queue_count_q + 2'(accept) - 2'(consume);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      queue_q[queue_write_q] <= '{
+  assign word = '{
           marker: s_axis_aer_tdata_i[63],
           polarity: s_axis_aer_tdata_i[50],
           y: s_axis_aer_tdata_i[49:41],
           x: s_axis_aer_tdata_i[40:32],
           timestamp: s_axis_aer_tdata_i[31:0]
       };
-    end
-  end
+
+  esn_fifo #(
+      .entry_t(aer_word_t),
+      .Depth  (QueueDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (restart),
+      .push_i     (accept),
+      .push_data_i(word),
+      .pop_i      (consume),
+      .valid_o    (head_valid),
+      .head_o     (head),
+      .full_o     (queue_full),
+      .count_o    ()
+  );
 
   // Judgement of the head word
   assign bitmap_free = !scan_intake_bitmap_busy_i[fill_bitmap_q];
@@ -197,14 +184,17 @@ module esn_binner_intake
     end
   end
 
-  // Window bounds; the end of the following window trails a change of the end by one cycle
+  // Window bounds. The end of the following window is summed in the cycle after the end moves,
+  // which is why a judgement waits out that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q <= '0;
       end_q <= '0;
       end_next_q <= '0;
     end else begin
-      end_next_q <= end_q + regs_all_cfg_i.window;
+      if (settle_q) begin
+        end_next_q <= end_q + regs_all_cfg_i.window;
+      end
       if (open_window) begin
         start_q <= head.timestamp;
         end_q   <= head.timestamp + regs_all_cfg_i.window;

@@ -81,16 +81,16 @@ module esn_binner_scan
   logic read_s1_q;
   logic [RowAddrWidth-1:0] read_row_s1_q;
   logic read_last_s1_q;
-  row_entry_t buffer_q[2];
-  logic buffer_write_q;
-  logic buffer_read_q;
-  logic [1:0] buffer_count_q;
+  logic buffer_valid;
+  logic [1:0] buffer_count;
+  row_entry_t head;
   logic [SizeWidth-1:0] writer_row_q;
   logic [OutstandingWidth-1:0] outstanding_q;
 
   logic restart;
   logic scan_start;
   logic reading;
+  logic rows_owed;
   logic read_issue;
   logic row_release;
   logic writer_pop;
@@ -108,9 +108,10 @@ module esn_binner_scan
       !sets_scan_full_i[window_q[next_bitmap_q].set] && !scan_intake_sweeping_o &&
       !seq_bin_flushing_i;
   assign reading = (state_q == ScanActive) && (read_row_q != regs_all_cfg_i.height);
+  assign rows_owed = (state_q == ScanRegion) || (state_q == ScanBase) || reading || read_s1_q;
   assign last_timestep = (scan_window_q.timestep == regs_all_cfg_i.last_timestep);
   assign scan_done = (state_q == ScanActive) && !reading && !read_s1_q &&
-      (buffer_count_q == '0) && (writer_row_q == regs_all_cfg_i.height) && writer_idle &&
+      !buffer_valid && (writer_row_q == regs_all_cfg_i.height) && writer_idle &&
       encoder_idle && (!last_timestep || (outstanding_q == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,7 +207,7 @@ module esn_binner_scan
         sweep_pending_q <= 1'b1;
         sweep_q <= 1'b0;
         sweep_row_q <= '0;
-      end else if (sweep_pending_q && !reading && !read_s1_q) begin
+      end else if (sweep_pending_q && !rows_owed) begin
         sweep_pending_q <= 1'b0;
         sweep_q <= 1'b1;
       end else if (sweep_q) begin
@@ -221,7 +222,7 @@ module esn_binner_scan
   assign scan_intake_sweeping_o = sweep_pending_q || sweep_q;
 
   // Row reads, one ahead of the encoder
-  assign read_issue = reading && (32'(buffer_count_q) + 32'(read_s1_q) < 2) && !sweep_q;
+  assign read_issue = reading && (32'(buffer_count) + 32'(read_s1_q) < 2) && !sweep_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,8 +242,10 @@ module esn_binner_scan
         read_row_q <= read_row_q + 1'b1;
       end
       read_s1_q <= read_issue;
-      read_row_s1_q <= read_row_q[RowAddrWidth-1:0];
-      read_last_s1_q <= (read_row_q + 1'b1 == regs_all_cfg_i.height);
+      if (read_issue) begin
+        read_row_s1_q  <= read_row_q[RowAddrWidth-1:0];
+        read_last_s1_q <= (read_row_q + 1'b1 == regs_all_cfg_i.height);
+      end
     end
   end
 
@@ -295,31 +298,21 @@ module esn_binner_scan
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buffer_write_q <= 1'b0;
-      buffer_read_q  <= 1'b0;
-      buffer_count_q <= '0;
-    end else if (core_bin_clear_i) begin
-      buffer_write_q <= 1'b0;
-      buffer_read_q  <= 1'b0;
-      buffer_count_q <= '0;
-    end else begin
-      if (read_s1_q) begin
-        buffer_write_q <= !buffer_write_q;
-      end
-      if (row_release) begin
-        buffer_read_q <= !buffer_read_q;
-      end
-      buffer_count_q <= buffer_count_q + 2'(read_s1_q) - 2'(row_release);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_s1_q) begin
-      buffer_q[buffer_write_q] <= read_entry;
-    end
-  end
+  esn_fifo #(
+      .entry_t(row_entry_t),
+      .Depth  (2)
+  ) u_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (core_bin_clear_i),
+      .push_i     (read_s1_q),
+      .push_data_i(read_entry),
+      .pop_i      (row_release),
+      .valid_o    (buffer_valid),
+      .head_o     (head),
+      .full_o     (),
+      .count_o    (buffer_count)
+  );
 
   // Rows as the writer sees them, in contexts of 32 rows
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,9 +345,6 @@ module esn_binner_scan
   logic [NumChannels-1:0][7:0] counts;
   logic [PacketLenWidth-1:0] data_beats;
   logic record_pop;
-  row_entry_t head;
-
-  assign head = buffer_q[buffer_read_q];
 
   esn_gap_row_encoder u_row_encoder (
       .clk_i                        (clk_i),
@@ -362,7 +352,7 @@ module esn_binner_scan
       .core_all_clear_i             (core_bin_clear_i),
       .code_width_i                 (regs_all_cfg_i.code_width),
       .stride_log2_i                (RowStrideLog2),
-      .bitmap_encoder_valid_i       (buffer_count_q != '0),
+      .bitmap_encoder_valid_i       (buffer_valid),
       .bitmap_encoder_bits_i        (EncoderBits'(head.bits)),
       .bitmap_encoder_chunks_i      (EncoderChunks'(head.chunks)),
       .encoder_bitmap_release_o     (row_release),

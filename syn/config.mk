@@ -4,7 +4,9 @@ export DESIGN_NAME ?= $(SYN_TOP)
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export ESN_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES = $(wildcard $(addprefix $(ESN_ROOT)/,$(shell sed -e 's/\#.*//' $(ESN_ROOT)/rtl/esn_core.f $(ESN_ROOT)/rtl/esn_mem.f)))
+# The binner's modules and the sensor top are listed in rtl/esn_sensor.f
+ESN_TOP_LIST = $(if $(filter esn_binner% esn_sensor,$(DESIGN_NAME)),esn_sensor,esn_mem)
+export VERILOG_FILES = $(wildcard $(addprefix $(ESN_ROOT)/,$(shell sed -e 's/\#.*//' $(ESN_ROOT)/rtl/esn_core.f $(ESN_ROOT)/rtl/$(ESN_TOP_LIST).f)))
 export SDC_FILE = $(ESN_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -368,9 +368,10 @@ module esn_bind;
       .bank_write_i             (u_ring.bank_write)
   );
 
-  bind esn_sensor esn_binner_chk u_binner_chk (
+  bind esn_binner esn_binner_chk u_binner_chk (
       .clk_i              (clk_i),
-      .rst_ni             (rst_sync_n),
+      .rst_ni             (rst_ni),
+      .stop_i             (seq_bin_flushing_i || core_bin_clear_i),
       .s_axis_aer_tdata_i (s_axis_aer_tdata_i),
       .s_axis_aer_tvalid_i(s_axis_aer_tvalid_i),
       .s_axis_aer_tready_o(s_axis_aer_tready_o),
@@ -378,20 +379,36 @@ module esn_bind;
       .m_axis_cls_tlast_o (m_axis_cls_tlast_o),
       .m_axis_cls_tvalid_o(m_axis_cls_tvalid_o),
       .m_axis_cls_tready_i(m_axis_cls_tready_i),
-      .sweeping_i         (u_binner.u_scan.scan_intake_sweeping_o),
-      .sweep_active_i     (u_binner.u_scan.sweep_q),
-      .scan_reading_i     (u_binner.u_scan.read_issue),
-      .scan_clear_i       (u_binner.u_scan.read_s1_q),
-      .scan_bitmap_i      (u_binner.u_scan.bitmap_q),
-      .event_write_i      (u_binner.intake_scan_write_valid),
-      .event_bitmap_i     (u_binner.intake_scan_write_bitmap),
-      .bitmap_busy_i      (u_binner.scan_intake_bitmap_busy),
-      .set_full_i         (u_binner.sets_scan_full),
-      .set_pending_i      (u_binner.u_sets.pending_q),
-      .start_valid_i      (bin_regs_start_valid),
-      .start_ready_i      (regs_bin_start_ready),
-      .class_read_valid_i (bin_dma_read_req_valid),
-      .seq_read_valid_i   (u_core.seq_dma_read_req_valid[0])
+      .write_req_valid_i  (bin_dma_write_req_valid_o),
+      .write_req_ready_i  (dma_bin_write_req_ready_i),
+      .write_req_i        (bin_dma_write_req_o),
+      .write_data_valid_i (bin_dma_write_data_valid_o),
+      .write_data_ready_i (dma_bin_write_data_ready_i),
+      .write_data_i       (bin_dma_write_data_o),
+      .read_req_valid_i   (bin_dma_read_req_valid_o),
+      .read_req_ready_i   (dma_bin_read_req_ready_i),
+      .read_req_i         (bin_dma_read_req_o),
+      .sweeping_i         (scan_intake_sweeping),
+      .sweep_active_i     (u_scan.sweep_q),
+      .scan_reading_i     (u_scan.read_issue),
+      .scan_clear_i       (u_scan.read_s1_q),
+      .scan_bitmap_i      (u_scan.bitmap_q),
+      .event_write_i      (intake_scan_write_valid),
+      .event_bitmap_i     (intake_scan_write_bitmap),
+      .bitmap_busy_i      (scan_intake_bitmap_busy),
+      .set_done_i         (scan_sets_done),
+      .set_done_set_i     (scan_sets_done_set),
+      .set_full_i         (sets_scan_full),
+      .set_pending_i      (u_sets.pending_q),
+      .start_valid_i      (bin_regs_start_valid_o),
+      .start_ready_i      (regs_bin_start_ready_i)
+  );
+
+  bind esn_sensor esn_sensor_chk u_sensor_chk (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .class_read_valid_i(bin_dma_read_req_valid),
+      .seq_read_valid_i  (u_core.seq_dma_read_req_valid[0])
   );
 
 endmodule

@@ -11,4 +11,5 @@ rtl/esn_binner_class.sv
 rtl/esn_binner.sv
 rtl/checkers/esn_ram_1r1w_chk.sv
 rtl/checkers/esn_fifo_chk.sv
+rtl/checkers/esn_binner_chk.sv
 rtl/checkers/esn_bind.sv

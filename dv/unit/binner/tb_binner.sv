@@ -92,8 +92,17 @@ module tb_binner;
   int unsigned done_delay[$];
   int unsigned errors = 0;
 
-  assign write_req_ready  = (sink_left == 0) && ($urandom_range(3) != 0);
-  assign write_data_ready = (sink_left != 0) && ($urandom_range(4) != 0);
+  // Stall choices are drawn once a cycle, so that the design and its checker see the same ready
+  logic req_stall;
+  logic data_stall;
+
+  always @(negedge clk_i) begin
+    req_stall  <= ($urandom_range(3) == 0);
+    data_stall <= ($urandom_range(4) == 0);
+  end
+
+  assign write_req_ready  = (sink_left == 0) && !req_stall;
+  assign write_data_ready = (sink_left != 0) && !data_stall;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -354,7 +363,7 @@ module tb_binner;
     disable fork;
 
     // The last words may still wait for a bitmap while the chain side releases sets
-    for (int cycle = 0; cycle < 50000 && u_dut.u_intake.queue_count_q != 0; cycle++) begin
+    for (int cycle = 0; cycle < 50000 && u_dut.u_intake.head_valid; cycle++) begin
       @(posedge clk_i);
     end
     repeat (2) @(posedge clk_i);
