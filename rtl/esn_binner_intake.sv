@@ -132,7 +132,8 @@ module esn_binner_intake
   assign in_range = ({1'b0, head.x} < {2'b0, regs_all_cfg_i.width}) &&
       ({1'b0, head.y} < {2'b0, regs_all_cfg_i.height});
 
-  // Idle timeout, counted while the open window has its bitmap and no word arrives
+  // Idle timeout, counted while the open window has its bitmap and no word arrives. The limit is
+  // taken while the binner is disabled, which is the only time its setting can change.
   assign idle_cycle = run && open_q && bitmap_free && !head_valid && !accept &&
       (regs_all_cfg_i.idle != '0);
   assign close_by_idle = idle_cycle && (idle_count_q == idle_limit_q);
@@ -143,7 +144,9 @@ module esn_binner_intake
       idle_count_q <= '0;
       idle_limit_q <= '0;
     end else begin
-      idle_limit_q <= regs_all_cfg_i.idle - 1'b1;
+      if (!regs_all_enable_i) begin
+        idle_limit_q <= regs_all_cfg_i.idle - 1'b1;
+      end
       if (restart || !idle_cycle || close_by_idle) begin
         idle_count_q <= '0;
       end else begin
