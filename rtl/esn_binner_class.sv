@@ -31,11 +31,11 @@ module esn_binner_class
   localparam int unsigned QueueWidth = $clog2(QueueDepth);
   localparam int unsigned RequestBeats = 4;
   localparam int unsigned WordsPerBeat = BeatWidth / 32;
-  localparam int unsigned BeatWidthCount = ChannelWidth - 1;
+  localparam int unsigned BeatCountWidth = ChannelWidth - 1;
 
   logic active_q;
   addr_t read_addr_q;
-  logic [BeatWidthCount-1:0] beats_left_q;
+  logic [BeatCountWidth-1:0] beats_left_q;
   logic [ChannelWidth-1:0] words_left_q;
   logic [1:0] word_index_q;
   logic queue_valid;
@@ -55,7 +55,7 @@ module esn_binner_class
   assign frame_stop = seq_bin_flushing_i || core_bin_clear_i;
 
   // Read-back requests, each with room reserved for all its beats
-  assign request_beats = (beats_left_q < BeatWidthCount'(RequestBeats)) ? 3'(beats_left_q) :
+  assign request_beats = (beats_left_q < BeatCountWidth'(RequestBeats)) ? 3'(beats_left_q) :
       3'(RequestBeats);
   assign class_dma_read_req_valid_o = active_q && !frame_stop && (beats_left_q != '0) &&
       (32'(reserved_q) + RequestBeats <= QueueDepth);
@@ -87,13 +87,13 @@ module esn_binner_class
       if (seq_bin_class_start_i) begin
         active_q <= 1'b1;
         read_addr_q <= seq_bin_class_base_i;
-        beats_left_q <= BeatWidthCount'((seq_bin_class_channels_i + ChannelWidth'(3)) >> 2);
+        beats_left_q <= BeatCountWidth'((seq_bin_class_channels_i + ChannelWidth'(3)) >> 2);
         words_left_q <= seq_bin_class_channels_i;
         word_index_q <= '0;
       end
       if (request_fire) begin
         read_addr_q  <= read_addr_q + addr_t'({request_beats, 4'h0});
-        beats_left_q <= beats_left_q - BeatWidthCount'(request_beats);
+        beats_left_q <= beats_left_q - BeatCountWidth'(request_beats);
       end
       reserved_q <= reserved_q + (request_fire ? (QueueWidth + 1)'(request_beats) : '0) -
           (QueueWidth + 1)'(beat_pop);

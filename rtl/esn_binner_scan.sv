@@ -249,27 +249,41 @@ module esn_binner_scan
     end
   end
 
-  // Bitmap RAMs: the sweep, the scan's clear and the intake's bit write never meet on one RAM
+  // Bitmap RAMs: the sweep, the scan's clear and the intake's bit write never meet on one RAM.
+  // An event writes its own one-hot bit as data, because a data bit shared by all 256 slices
+  // would be one net driving every macro data pin.
+  logic [BinRowBits-1:0] event_bit;
+
+  always_comb begin
+    event_bit = '0;
+    event_bit[{intake_scan_write_polarity_i, intake_scan_write_col_i}] = 1'b1;
+  end
+
   for (genvar b = 0; b < 2; b++) begin : gen_bitmap
+    logic                    clear_row;
+    logic                    event_write;
     logic [  BinRowBits-1:0] write_enable;
     logic [RowAddrWidth-1:0] write_row;
     logic [  BinRowBits-1:0] write_data;
     logic [  BinRowBits-1:0] read_enable;
 
+    assign clear_row = sweep_q || (read_s1_q && (bitmap_q == b[0]));
+    assign event_write = intake_scan_write_valid_i && (intake_scan_write_bitmap_i == b[0]);
+
     always_comb begin
-      write_enable = '0;
-      write_row = '0;
-      write_data = '0;
+      if (clear_row) begin
+        write_enable = '1;
+        write_data = '0;
+      end else begin
+        write_enable = event_write ? event_bit : '0;
+        write_data = event_bit;
+      end
       if (sweep_q) begin
-        write_enable = '1;
         write_row = sweep_row_q;
-      end else if (read_s1_q && (bitmap_q == b[0])) begin
-        write_enable = '1;
+      end else if (clear_row) begin
         write_row = read_row_s1_q;
-      end else if (intake_scan_write_valid_i && (intake_scan_write_bitmap_i == b[0])) begin
-        write_enable[{intake_scan_write_polarity_i, intake_scan_write_col_i}] = 1'b1;
+      end else begin
         write_row = intake_scan_write_row_i;
-        write_data = '1;
       end
     end
 
