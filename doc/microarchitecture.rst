@@ -426,7 +426,7 @@ Signal (``esn_core``)           Dir  Meaning
 Intake and windows
 ~~~~~~~~~~~~~~~~~~
 
-Words go into a two-entry queue, so ``tready`` comes straight from flops. The
+Words go into a two-entry ``esn_fifo``, so ``tready`` comes from its count. The
 head word is judged in one cycle against the window start ``s`` and the
 window end ``e = s + L``: ``ts - s`` negative (bit 31 set) is backwards, and
 ``ts - e`` non-negative is past the end. Both are single 32-bit subtracts and
@@ -437,7 +437,8 @@ in which no word is judged, so a far jump closes one window every two cycles.
 
 A binned event leaves as a registered bit write (bitmap, row, polarity,
 column) and reaches the RAM one cycle after it was judged. The idle counter
-compares against ``BIN_IDLE - 1``, which is registered.
+compares against ``BIN_IDLE - 1``, which is registered while the binner is
+disabled, the only time the setting can change.
 
 Bitmaps and scan
 ~~~~~~~~~~~~~~~~
@@ -447,7 +448,12 @@ polarity 0 in bits [127:0] and polarity 1 above. An event writes its one bit
 with no read. Three writers share the write port of a bitmap, and they never
 meet: the sweep (both bitmaps, every slice, one row per cycle), the scan's
 clear and the event writes. Events only go to the bitmap of the open window,
-which the scan never owns, and the sweep waits for a scan's reads to end.
+which the scan never owns, and the sweep waits for a scan's reads to end,
+counting the two region cycles before its first read. An event writes its own
+one-hot bit as data, with the same bit as mask. A single data bit shared by
+all 256 slices would be one net driving every macro data pin, and
+``make synth-esn_binner`` measured that net at -585 ps of slack at the slow
+corner.
 
 A scan starts on the oldest closed bitmap when its set is not full. The
 region address takes two cycles (``t * BIN_T_STRIDE``, then the set base).

@@ -104,9 +104,10 @@ module esn_binner_scan
   assign restart = regs_all_enable_rise_i || regs_all_enable_fall_i;
 
   // Scan control
+  // An enable or disable drops the closed windows, so none may start its scan in that cycle
   assign scan_start = (state_q == ScanIdle) && busy_q[next_bitmap_q] &&
       !sets_scan_full_i[window_q[next_bitmap_q].set] && !scan_intake_sweeping_o &&
-      !seq_bin_flushing_i;
+      !seq_bin_flushing_i && !restart;
   assign reading = (state_q == ScanActive) && (read_row_q != regs_all_cfg_i.height);
   assign rows_owed = (state_q == ScanRegion) || (state_q == ScanBase) || reading || read_s1_q;
   assign last_timestep = (scan_window_q.timestep == regs_all_cfg_i.last_timestep);
@@ -267,16 +268,16 @@ module esn_binner_scan
     logic [  BinRowBits-1:0] write_data;
     logic [  BinRowBits-1:0] read_enable;
 
-    assign clear_row = sweep_q || (read_s1_q && (bitmap_q == b[0]));
+    assign clear_row   = sweep_q || (read_s1_q && (bitmap_q == b[0]));
     assign event_write = intake_scan_write_valid_i && (intake_scan_write_bitmap_i == b[0]);
 
     always_comb begin
       if (clear_row) begin
         write_enable = '1;
-        write_data = '0;
+        write_data   = '0;
       end else begin
         write_enable = event_write ? event_bit : '0;
-        write_data = event_bit;
+        write_data   = event_bit;
       end
       if (sweep_q) begin
         write_row = sweep_row_q;

@@ -2,43 +2,43 @@
 module esn_binner_chk
   import esn_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        stop_i,
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              stop_i,
     // Streams
-    input logic [63:0] s_axis_aer_tdata_i,
-    input logic        s_axis_aer_tvalid_i,
-    input logic        s_axis_aer_tready_o,
-    input logic [31:0] m_axis_cls_tdata_o,
-    input logic        m_axis_cls_tlast_o,
-    input logic        m_axis_cls_tvalid_o,
-    input logic        m_axis_cls_tready_i,
+    input logic       [63:0] s_axis_aer_tdata_i,
+    input logic              s_axis_aer_tvalid_i,
+    input logic              s_axis_aer_tready_o,
+    input logic       [31:0] m_axis_cls_tdata_o,
+    input logic              m_axis_cls_tlast_o,
+    input logic              m_axis_cls_tvalid_o,
+    input logic              m_axis_cls_tready_i,
     // DMA clients
-    input logic        write_req_valid_i,
-    input logic        write_req_ready_i,
-    input dma_req_t    write_req_i,
-    input logic        write_data_valid_i,
-    input logic        write_data_ready_i,
-    input dma_wdata_t  write_data_i,
-    input logic        read_req_valid_i,
-    input logic        read_req_ready_i,
-    input dma_req_t    read_req_i,
+    input logic              write_req_valid_i,
+    input logic              write_req_ready_i,
+    input dma_req_t          write_req_i,
+    input logic              write_data_valid_i,
+    input logic              write_data_ready_i,
+    input dma_wdata_t        write_data_i,
+    input logic              read_req_valid_i,
+    input logic              read_req_ready_i,
+    input dma_req_t          read_req_i,
     // Bitmaps
-    input logic        sweeping_i,
-    input logic        sweep_active_i,
-    input logic        scan_reading_i,
-    input logic        scan_clear_i,
-    input logic        scan_bitmap_i,
-    input logic        event_write_i,
-    input logic        event_bitmap_i,
-    input logic [ 1:0] bitmap_busy_i,
+    input logic              sweeping_i,
+    input logic              sweep_active_i,
+    input logic              scan_reading_i,
+    input logic              scan_clear_i,
+    input logic              scan_bitmap_i,
+    input logic              event_write_i,
+    input logic              event_bitmap_i,
+    input logic       [ 1:0] bitmap_busy_i,
     // Sets and chain starts
-    input logic        set_done_i,
-    input logic        set_done_set_i,
-    input logic [ 1:0] set_full_i,
-    input logic [ 1:0] set_pending_i,
-    input logic        start_valid_i,
-    input logic        start_ready_i
+    input logic              set_done_i,
+    input logic              set_done_set_i,
+    input logic       [ 1:0] set_full_i,
+    input logic       [ 1:0] set_pending_i,
+    input logic              start_valid_i,
+    input logic              start_ready_i
 );
 
   // Simulation starts from random flop contents, which the first clock edge clears
@@ -65,7 +65,9 @@ module esn_binner_chk
 
   aer_data_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s_axis_aer_tvalid_i && !s_axis_aer_tready_o |=> $stable(s_axis_aer_tdata_i))
+      s_axis_aer_tvalid_i && !s_axis_aer_tready_o |=> $stable(
+      s_axis_aer_tdata_i
+  ))
   else $error("event tdata changed before tready");
 
   aer_ready_after_sweep :
@@ -81,20 +83,28 @@ module esn_binner_chk
   cls_data_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axis_cls_tvalid_o && !m_axis_cls_tready_i |=>
-      $stable(m_axis_cls_tdata_o) && $stable(m_axis_cls_tlast_o))
+      $stable(
+      m_axis_cls_tdata_o
+  ) && $stable(
+      m_axis_cls_tlast_o
+  ))
   else $error("class tdata or tlast changed before tready");
 
   // Scan writes: request and data held until taken, unless a flush drops them
   write_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_req_valid_i && !write_req_ready_i && !stop_i |=>
-      stop_i || (write_req_valid_i && $stable(write_req_i)))
+      stop_i || (write_req_valid_i && $stable(
+      write_req_i
+  )))
   else $error("scan write request changed before it was taken");
 
   write_data_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_data_valid_i && !write_data_ready_i && !stop_i |=>
-      stop_i || (write_data_valid_i && $stable(write_data_i)))
+      stop_i || (write_data_valid_i && $stable(
+      write_data_i
+  )))
   else $error("scan write data changed before it was taken");
 
   write_req_nonempty :
@@ -106,7 +116,9 @@ module esn_binner_chk
   read_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_req_valid_i && !read_req_ready_i && !stop_i |=>
-      stop_i || (read_req_valid_i && $stable(read_req_i)))
+      stop_i || (read_req_valid_i && $stable(
+      read_req_i
+  )))
   else $error("count read request changed before it was taken");
 
   read_req_nonempty :

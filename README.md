@@ -126,6 +126,8 @@ At 95% and 99% sparsity the pair change takes 13% and 39% of SPU cycles.
 OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
 paths at the slow corner (WC) for one 533 MHz clock. `make synth-<module>`
 runs one module, for example `make synth-esn_mem` for the whole design.
+The binner's modules and `esn_sensor` are read with `rtl/esn_sensor.f` in place
+of `rtl/esn_mem.f`.
 `syn/` holds the flow configuration, the constraints and the report script.
 The slack is taken after synthesis with the drivers sized as the floorplan
 step would size them, and with no wires. There is no `make pnr` target so far.
@@ -134,6 +136,7 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 |---|---|---|---|---|
 | `esn_spu` | 355,809 | 108 | -349 ps | `make synth-esn_spu`, run before the psum RAM columns were aligned to lanes (140 macros now, not rerun) |
 | `esn_group` | not run to the end | | | `make synth-esn_group` |
+| `esn_binner` | 49,357 | 8 | +158 ps | `make synth-esn_binner` |
 
 ## Known issues
 
@@ -142,7 +145,6 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | Target-layer throughput is 28.5% of peak against 35% | Two changes were measured. Loading windows while the tile's masks load, with a mask loader that keeps a whole tile in flight, moved the figure from 26.8% to 28.5%. Requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. The remaining losses are in the breakdown above: the launch is held by the mask filter and the accumulator in 17% of SPU cycles, and most of the 23% without a window item lie before the first add (the first tile's masks arrive 2,345 cycles after START, read in turn with the pass's weights) and after the last add (the commit and the writes of the last tile). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
 | `top_abort_streamed` (in `make test-top-long`) fails | The encoder's input_held and the neuron unit's encoder_stable checks fire in the clear cycle of the flush after an abort on a streamed layer. The checks need the clear cycle excluded, as was done for the encoder's write handshake; not yet rerun. Listed in `TB_KNOWN_FAIL`. |
 | `make test-top-long` is outside CI | Its last full run passed 9 of its 10 tests, with `top_abort_streamed` the known failure. |
-| `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
