@@ -420,6 +420,7 @@ Signal (``esn_core``)           Dir  Meaning
 ``core_bin_clear_o``            out  ``core_all_clear``, the end of a flush
 ``seq_bin_class_start_o``       out  chain done, class frame wanted (base, ``C_out``)
 ``bin_seq_class_done_i``        in   last class word taken, sets ``DONE`` and ``CLASS``
+``bin_seq_class_held_i``        in   a class word is on the port, a flush waits for it
 ``dma_bin_write_done_o``        out  response to the last burst of a binner request
 ==============================  ===  ================================================
 
@@ -492,4 +493,6 @@ high. The class unit reads the counts in requests of up to four beats into
 an eight-beat queue, reserving room for every beat it asks for, and loads one
 word per cycle into the output register. When the word with ``tlast`` is
 taken, ``bin_seq_class_done`` ends the chain. A flush stops the requests and
-the queue, but not a word already on the port.
+the queue, but not a word already on the port. The core holds the
+sequencer's flush until that word is taken (``bin_seq_class_held``), because
+the consumer sees the interrupt as the end of a frame that has no ``tlast``.

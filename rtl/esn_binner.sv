@@ -34,6 +34,7 @@ module esn_binner
     input  addr_t                         seq_bin_class_base_i,
     input  logic       [ChannelWidth-1:0] seq_bin_class_channels_i,
     output logic                          bin_seq_class_done_o,
+    output logic                          bin_seq_class_held_o,
     // DMA clients
     output logic                          bin_dma_write_req_valid_o,
     input  logic                          dma_bin_write_req_ready_i,
@@ -198,5 +199,6 @@ module esn_binner
   );
 
   assign bin_regs_class_o = bin_seq_class_done_o;
+  assign bin_seq_class_held_o = m_axis_cls_tvalid_o;
 
 endmodule

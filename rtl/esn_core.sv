@@ -65,6 +65,7 @@ module esn_core
     output addr_t                         seq_bin_class_base_o,
     output logic       [ChannelWidth-1:0] seq_bin_class_channels_o,
     input  logic                          bin_seq_class_done_i,
+    input  logic                          bin_seq_class_held_i,
     // Binner DMA clients
     input  logic                          bin_dma_write_req_valid_i,
     output logic                          dma_bin_write_req_ready_o,
@@ -101,6 +102,7 @@ module esn_core
   // DMA control
   logic seq_dma_flush;
   logic dma_seq_idle;
+  logic seq_flush_quiet;
   logic dma_seq_writes_pending;
   logic dma_seq_error;
   logic dma_seq_error_write;
@@ -243,7 +245,7 @@ module esn_core
       .seq_bin_class_channels_o  (seq_bin_class_channels_o),
       .bin_seq_class_done_i      (bin_seq_class_done_i),
       .seq_dma_flush_o           (seq_dma_flush),
-      .dma_seq_idle_i            (dma_seq_idle),
+      .dma_seq_idle_i            (seq_flush_quiet),
       .dma_seq_writes_pending_i  (dma_seq_writes_pending),
       .dma_seq_error_i           (dma_seq_error),
       .dma_seq_error_write_i     (dma_seq_error_write),
@@ -301,6 +303,10 @@ module esn_core
   assign dma_bin_write_data_ready_o = dma_client_write_data_ready[WrBinner];
 
   // Chain events
+  // A flush ends only after a class word already on the port has been taken, so no word of a
+  // stopped frame follows ERROR or ABORTED
+  assign seq_flush_quiet = dma_seq_idle && !bin_seq_class_held_i;
+
   assign seq_bin_stop_o = seq_regs_error;
   assign seq_bin_flushing_o = seq_regs_flushing;
   assign core_bin_clear_o = core_all_clear;

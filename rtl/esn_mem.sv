@@ -113,6 +113,7 @@ module esn_mem
       .seq_bin_class_base_o(),
       .seq_bin_class_channels_o(),
       .bin_seq_class_done_i(1'b0),
+      .bin_seq_class_held_i(1'b0),
       .bin_dma_write_req_valid_i(1'b0),
       .dma_bin_write_req_ready_o(),
       .bin_dma_write_req_i('0),

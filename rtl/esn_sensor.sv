@@ -74,6 +74,7 @@ module esn_sensor
   addr_t seq_bin_class_base;
   logic [ChannelWidth-1:0] seq_bin_class_channels;
   logic bin_seq_class_done;
+  logic bin_seq_class_held;
   logic bin_dma_write_req_valid;
   logic dma_bin_write_req_ready;
   dma_req_t bin_dma_write_req;
@@ -153,6 +154,7 @@ module esn_sensor
       .seq_bin_class_base_o(seq_bin_class_base),
       .seq_bin_class_channels_o(seq_bin_class_channels),
       .bin_seq_class_done_i(bin_seq_class_done),
+      .bin_seq_class_held_i(bin_seq_class_held),
       .bin_dma_write_req_valid_i(bin_dma_write_req_valid),
       .dma_bin_write_req_ready_o(dma_bin_write_req_ready),
       .bin_dma_write_req_i(bin_dma_write_req),
@@ -193,6 +195,7 @@ module esn_sensor
       .seq_bin_class_base_i(seq_bin_class_base),
       .seq_bin_class_channels_i(seq_bin_class_channels),
       .bin_seq_class_done_o(bin_seq_class_done),
+      .bin_seq_class_held_o(bin_seq_class_held),
       .bin_dma_write_req_valid_o(bin_dma_write_req_valid),
       .dma_bin_write_req_ready_i(dma_bin_write_req_ready),
       .bin_dma_write_req_o(bin_dma_write_req),

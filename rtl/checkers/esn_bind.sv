@@ -372,6 +372,7 @@ module esn_bind;
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .stop_i             (seq_bin_flushing_i || core_bin_clear_i),
+      .clear_i            (core_bin_clear_i),
       .s_axis_aer_tdata_i (s_axis_aer_tdata_i),
       .s_axis_aer_tvalid_i(s_axis_aer_tvalid_i),
       .s_axis_aer_tready_o(s_axis_aer_tready_o),

@@ -5,6 +5,7 @@ module esn_binner_chk
     input logic              clk_i,
     input logic              rst_ni,
     input logic              stop_i,
+    input logic              clear_i,
     // Streams
     input logic       [63:0] s_axis_aer_tdata_i,
     input logic              s_axis_aer_tvalid_i,
@@ -89,6 +90,11 @@ module esn_binner_chk
       m_axis_cls_tlast_o
   ))
   else $error("class tdata or tlast changed before tready");
+
+  // The flush waits for a presented class word, so the clear finds the port empty
+  cls_empty_at_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !m_axis_cls_tvalid_o)
+  else $error("class word still presented when the flush ended");
 
   // Scan writes: request and data held until taken, unless a flush drops them
   write_req_held :

@@ -71,6 +71,7 @@ module tb_binner;
       .seq_bin_class_base_i      ('0),
       .seq_bin_class_channels_i  ('0),
       .bin_seq_class_done_o      (),
+      .bin_seq_class_held_o      (),
       .bin_dma_write_req_valid_o (write_req_valid),
       .dma_bin_write_req_ready_i (write_req_ready),
       .bin_dma_write_req_o       (write_req),
