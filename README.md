@@ -167,6 +167,8 @@ At 95% and 99% sparsity the pair change takes 17% and 44% of SPU cycles.
 OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
 paths at the slow corner (WC) for one 533 MHz clock. `make synth-<module>`
 runs one module, for example `make synth-esn_mem` for the whole design.
+The binner's modules and `esn_sensor` are read with `rtl/esn_sensor.f` in place
+of `rtl/esn_mem.f`.
 `syn/` holds the flow configuration, the constraints and the report script.
 The slack is taken after synthesis with the drivers sized as the floorplan
 step would size them, and with no wires. There is no `make pnr` target so far.
@@ -175,6 +177,7 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 |---|---|---|---|---|
 | `esn_spu` | 355,809 | 108 | -349 ps | `make synth-esn_spu`, run before the psum RAM columns were aligned to lanes (140 macros now, not rerun) |
 | `esn_group` | not run to the end | | | `make synth-esn_group` |
+| `esn_binner` | 49,357 | 8 | +158 ps | `make synth-esn_binner` |
 
 ## Known issues
 
@@ -182,7 +185,6 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 |---|---|
 | Target-layer throughput is 31.9% of peak against 35% | Four changes were measured with `make tb-perf_target`. Loading windows while the tile's masks load moved the figure from 26.8% to 28.5%, and requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. Granting descriptor, row pointer, mask and window reads ahead of weight reads brought the first add from 2,088 to 1,288 cycles after START (29.5%). Running a resident layer one timestep per batch lets each context commit while the next ones compute, which removed the context waits and the gaps at tile changes and gave 31.9% (22,026 cycles). The requirement needs about 20,050 cycles. Of the remaining losses in the breakdown above, the launch is held by the mask filter and the accumulator in 18.5% of SPU cycles. The 16.5% without a window item lie almost entirely before the first add (1,306 cycles, spent reading the descriptor, the row pointer tables and then the masks and the window's directory and packets, each read taking about 250 cycles) and after the last add (2,332 cycles, where the last tile's final membranes alone are 2,048 write beats). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
 | `make test-top-long` is outside CI | Its 16 tests passed in the last full run, which took 11 minutes with `JOBS=2` on a shared machine. |
-| `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | Mutant row m35 is not run | Its testbench, `unit-binner`, does not build on the unchanged design, because its file list lacks the FIFO checker that `rtl/checkers/esn_bind.sv` binds. The row is marked outside CI until the testbench passes. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
