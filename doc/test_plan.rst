@@ -95,6 +95,117 @@ A layer is streamed when its weights do not stay resident for a pass
 kernel. Failing tests stay in their list and are named in ``TB_KNOWN_FAIL``
 with a reason, so they run in CI without failing it.
 
+Sensor top
+----------
+
+The ``esn_sensor`` testbench (``dv/tb/tb_esn_sensor.sv``) drives address-event
+words on ``s_axis_aer`` and lets the binner start its chains, so every
+inference goes through the binner, a scan, a chain and the class stream. The
+binner model (``dv/model/esn_binner_model.c``) takes every accepted word in
+order and predicts the windows, the input regions of each set, the order of
+the chain starts and the binner counters. At each chain start the regions of
+the set it reads are compared with the model, and the layer model is run on
+them. When the chain ends, the whole memory outside the two sets, the class
+words on ``m_axis_cls`` (count, values and ``tlast``) and the chain's
+registers are compared. A start clears the chain's registers, so each of
+them is compared only when a ``STATUS`` read after it still shows ``BUSY``
+low. A pending request is served as soon as the block is idle, so the
+registers of a chain that ends with a request pending cannot be read at all.
+They are compared for the chains that end with none pending, which include
+the last chain of every test.
+When the stream and every chain have ended, ``BIN_EVENTS``, ``BIN_BACKWARD``,
+``BIN_RANGE``, ``BIN_WINDOWS``, ``BIN_STARTS`` and ``BIN_STATUS`` are
+compared with the model.
+
+The idle timeout is modelled at the level of words: the model closes the
+window a few cycles after ``BIN_IDLE`` has passed with no word, and a test
+fails if a word is taken too close to the timeout to tell which side it
+falls on.
+
+Chains are three copies of one generated chain. Chains 0 and 1 read sets 0
+and 1, and chain 2 is started over APB on its own input. The first layer has
+``C_in = 2``, and ``BIN_SHAPE`` is taken from it. Each test is a line in
+``dv/tb/sensor.mk``. ``make test-sensor`` runs the first list in CI and
+``make test-sensor-long`` the long runs.
+
+==========================  ==============================  ======================
+Item                        Test and what it checks         Make target
+==========================  ==============================  ======================
+Stream rates and window     ``sensor_smoke`` (200 us, a     ``make test-sensor``
+lengths                     word every 60 cycles),
+                            ``sensor_rates`` (60 us, words
+                            back to back, then every 30
+                            cycles, 60% class
+                            backpressure),
+                            ``sensor_window_long``
+                            (4,000 us)
+Large map at full rate      ``sensor_map_128`` (128 x 128,  ``make
+                            words back to back)             test-sensor-long``
+Timestamp wrap              ``sensor_wrap`` (stream from    ``make test-sensor``
+                            4,294,964,000 us, 300 us
+                            windows), fails unless a
+                            window crosses 2^32
+Backwards words             ``sensor_backward`` (15%        ``make test-sensor``
+                            backwards, markers among
+                            them), ``sensor_deep``          ``make
+                                                            test-sensor-long``
+Out-of-range events         ``sensor_range`` (20%, ``x``    ``make test-sensor``
+                            or ``y`` up to 511),
+                            ``sensor_deep``                 ``make
+                                                            test-sensor-long``
+Still scene with markers    ``sensor_still_markers``        ``make test-sensor``
+                            (markers only, every window
+                            empty)
+Still scene without         ``sensor_still_idle``           ``make test-sensor``
+markers                     (``BIN_IDLE`` 3,000 cycles,
+                            pauses of 9,000 cycles, a 1 s
+                            window that time never closes)
+Windows shorter than the    ``sensor_backpressure`` (20 us  ``make test-sensor``
+chain, both bitmaps busy    windows, words back to back,
+                            jumps over 1 to 3 windows),
+                            fails unless ``tready`` was
+                            low with a word presented and a
+                            ``BIN_STATUS`` read showed
+                            ``HELD`` with both sets full
+                            ``sensor_many`` (T = 1, 40 us)  ``make
+                                                            test-sensor-long``
+Reset in mid-window         ``sensor_reset``: reset at a    ``make test-sensor``
+                            random point of a chain with a
+                            window open, a word presented
+                            in the first cycle after reset
+                            (checked at the port),
+                            ``SWEEPING`` read in that
+                            cycle, ``tready`` low until
+                            enable, then the stream again
+Abort during a chain        ``sensor_abort``: ``ABORT``     ``make test-sensor``
+                            after 30 read bursts of a
+                            binner chain, memory of the
+                            finished layers, the flush
+                            (``BIN_STATUS`` clear after
+                            the sweep), then the stream
+                            again
+Binner settings             ``sensor_enable``: reset        ``make test-sensor``
+                            values of 0x100 to 0x13C
+                            without ``pslverr``, random
+                            read-back of every setting,
+                            writes ignored while enabled,
+                            disable in mid-window, enable
+                            again
+Counters and status         every test, after the stream    ``make test-sensor``
+                            and after disable, abort and
+                            reset
+APB ``START`` against a     ``sensor_race``: a set fills    ``make test-sensor``
+binner request              while an APB chain runs, and
+                            ``START`` at seven offsets
+                            around the last class word
+Class counts                every chain with a classifier   ``make test-sensor``,
+                            layer                           ``make
+                                                            test-sensor-long``
+Deep chain on the binner    ``sensor_deep`` (three layers,  ``make
+                            5 x 5 stride-2 first layer,     test-sensor-long``
+                            T = 4)
+==========================  ==============================  ======================
+
 Invariants
 ----------
 

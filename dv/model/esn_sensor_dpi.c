@@ -17,6 +17,7 @@ void esn_sensor_discard(void);
 void esn_sensor_word(uint64_t word);
 void esn_sensor_idle(void);
 int esn_sensor_window_open(void);
+unsigned int esn_sensor_wrapped_windows(void);
 unsigned int esn_sensor_window_status(void);
 unsigned int esn_sensor_pending(void);
 int esn_sensor_closing_marker(uint64_t *word);
@@ -62,6 +63,8 @@ static struct {
   stream_word *stream;
   size_t stream_length;
   size_t stream_position;
+  uint32_t wrapped_windows;
+  uint32_t wrapped_start;
 } sensor;
 
 /* Chains. Chain 0 is the generated one and reads set 0. Chains 1 and 2 are copies at a
@@ -184,7 +187,18 @@ void esn_sensor_enable(unsigned int window) {
 
 void esn_sensor_discard(void) { esn_binner_discard(&sensor.binner); }
 
-void esn_sensor_word(uint64_t word) { esn_binner_word(&sensor.binner, word); }
+/* Windows that open before 2^32 and end after it are counted, to show that a stream crossed it */
+void esn_sensor_word(uint64_t word) {
+  const esn_binner *binner = &sensor.binner;
+  esn_binner_word(&sensor.binner, word);
+  if (binner->open && (uint32_t)(binner->start + binner->settings.window - 1u) < binner->start &&
+      !(sensor.wrapped_windows && sensor.wrapped_start == binner->start)) {
+    sensor.wrapped_windows++;
+    sensor.wrapped_start = binner->start;
+  }
+}
+
+unsigned int esn_sensor_wrapped_windows(void) { return sensor.wrapped_windows; }
 
 void esn_sensor_idle(void) { esn_binner_idle(&sensor.binner); }
 

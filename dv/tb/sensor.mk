@@ -33,7 +33,8 @@ SENSOR_MODEL_LIB := $(SENSOR_BUILD)/libesn_sensor_model.a
 # race), +spec is the chain that every inference runs (its first layer reads the binner's
 # regions, so it has cin=2), +stream and +stream2 are the word streams (keys in
 # esn_sensor_dpi.c), +window and +idle the binner settings and +cls_bp the backpressure on
-# m_axis_cls in percent.
+# m_axis_cls in percent. +held=1 fails the test unless a word was held with both sets full,
+# and +wrap=1 unless a window crossed 2^32.
 TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sensor_backward \
   sensor_range sensor_still_markers sensor_still_idle sensor_backpressure sensor_enable \
   sensor_abort sensor_reset sensor_race
@@ -52,7 +53,7 @@ TB_ARGS_sensor_rates := +verilator+seed+102 +test=stream +seed=102 +window=60 +c
   +stream2="words=200 step=5 gap=30"
 TB_ARGS_sensor_window_long := +verilator+seed+103 +test=stream +seed=103 +window=4000 \
   +spec="h=8 w=12 cin=2 cout=4 k=3 t=2 wi=3 cls=1" +stream="words=500 step=40 gap=2"
-TB_ARGS_sensor_wrap := +verilator+seed+104 +test=stream +seed=104 +window=300 \
+TB_ARGS_sensor_wrap := +verilator+seed+104 +test=stream +seed=104 +window=300 +wrap=1 \
   +spec="$(SENSOR_CHAIN)" +stream="words=500 step=10 gap=3 start=4294964000"
 TB_ARGS_sensor_backward := +verilator+seed+105 +test=stream +seed=105 +window=150 \
   +spec="$(SENSOR_CHAIN)" +stream="words=500 step=4 gap=3 back=0.15 marker=0.05"

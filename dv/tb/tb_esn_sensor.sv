@@ -11,6 +11,7 @@ module tb_esn_sensor;
   localparam int unsigned ChainCount = 3;
   localparam int unsigned ApbChain = 2;
   localparam int unsigned MaxClasses = 512;
+  localparam int unsigned StatusPollCycles = 40;
 
   // Binner registers and fields
   localparam int unsigned RegBinCtrl = 32'h100;
@@ -45,6 +46,7 @@ module tb_esn_sensor;
   import "DPI-C" function void esn_sensor_word(input longint unsigned word);
   import "DPI-C" function void esn_sensor_idle();
   import "DPI-C" function int esn_sensor_window_open();
+  import "DPI-C" function int unsigned esn_sensor_wrapped_windows();
   import "DPI-C" function int unsigned esn_sensor_window_status();
   import "DPI-C" function int unsigned esn_sensor_pending();
   import "DPI-C" function int esn_sensor_closing_marker(output longint unsigned word);
@@ -145,6 +147,7 @@ module tb_esn_sensor;
   longint unsigned timeout_cycles;
   longint unsigned after_reads;
   bit expect_held;
+  bit expect_wrap;
 
   // Chains as seen at the ports
   logic [31:0] chain_base[ChainCount];
@@ -175,6 +178,11 @@ module tb_esn_sensor;
   longint unsigned held_cycles;
   longint unsigned words_accepted;
 
+  // BIN_STATUS polled while the stream runs
+  bit status_watch;
+  int unsigned status_polls;
+  int unsigned held_with_sets_full;
+
   int unsigned reset_epoch;
   semaphore apb_lock = new(1);
 
@@ -182,6 +190,11 @@ module tb_esn_sensor;
   function automatic void finish_test();
     $display("[%0d] %0d chains started (%0d by the binner), %0d ended, %0d words accepted, %0d held cycles",
              cycle, chains_started, binner_starts, chains_ended, words_accepted, held_cycles);
+    $display("[%0d] registers compared in full for %0d of %0d ended chains", cycle, chains_fully_compared,
+             chains_ended);
+    if (status_polls != 0)
+      $display("[%0d] BIN_STATUS read %0d times, %0d with HELD and both sets full", cycle, status_polls,
+               held_with_sets_full);
     if (error_count == 0) begin
       $display("PASS %s cycles=%0d", test_name, cycle);
       $finish;
@@ -346,13 +359,25 @@ module tb_esn_sensor;
   logic irq_q;
   event chain_ended_event;
 
+  // The model's registers of the chain that ended, kept before the next start replaces them
+  int unsigned ended_chain;
+  logic [31:0] ended_expected[RegAddsHi/4+1];
+  bit ended_known[RegAddsHi/4+1];
+  int unsigned chains_fully_compared;
+
   always @(posedge clk_i) begin
+    int known;
     irq_q <= irq_o;
     if (rst_ni && irq_o && !irq_q && chain_running) begin
       if (!stopped_chain_due) begin
         if (esn_sensor_check_chain() != 0)
           tb_error($sformatf("memory differs from the model after chain %0d", running_chain));
         check_class_frame();
+        ended_chain = running_chain;
+        for (int unsigned offset = RegStatus; offset <= RegAddsHi; offset += 4) begin
+          ended_expected[offset/4] = esn_sensor_expect_reg(offset, known);
+          ended_known[offset/4] = known != 0 && reg_mapped(offset);
+        end
       end
       chain_running = 1'b0;
       region_check_due[0] = 1'b0;
@@ -382,14 +407,47 @@ module tb_esn_sensor;
                  ));
   endfunction
 
-  // Registers of each ended chain. They are compared only while no later chain has started,
-  // because a start clears them.
+  // Registers of each ended chain, read in this order. A start clears them, so a value counts
+  // only when a later STATUS read still shows BUSY low.
+  localparam int unsigned ResultReads = 14;
+  localparam int unsigned ResultOrder[ResultReads] = '{
+      RegStatus,
+      RegIrqStatus,
+      RegEventsLo,
+      RegEventsLo + 4,
+      RegStatus,
+      RegAddsLo,
+      RegAddsHi,
+      RegStatus,
+      RegLayersDone,
+      RegErrCode,
+      RegStatus,
+      RegMalformedRows,
+      RegErrAddr,
+      RegStatus
+  };
+
+  function automatic void compare_result_reg(input int unsigned offset, input logic [31:0] value);
+    logic [31:0] mask = offset == RegIrqStatus ? IrqAll : '1;
+    if (ended_known[offset/4] && (value & mask) != ended_expected[offset/4])
+      tb_error($sformatf(
+               "chain %0d: register 0x%03x reads 0x%08x, the model expects 0x%08x",
+               ended_chain,
+               offset,
+               value,
+               ended_expected[offset/4]
+               ));
+  endfunction
+
   task automatic handle_chain_ends();
-    logic [31:0] values[RegAddsHi/4+1];
+    logic [31:0] value;
     logic [31:0] irq_status;
-    logic [31:0] expected;
-    int known;
-    int unsigned started;
+    logic [31:0] error_code;
+    logic [31:0] layers_done;
+    int unsigned pending_offsets[$];
+    logic [31:0] pending_values[$];
+    int unsigned compared;
+    bit irq_read;
     int unsigned epoch;
     forever begin
       @(chain_ended_event);
@@ -399,34 +457,43 @@ module tb_esn_sensor;
         apb_lock.put(1);
         continue;
       end
-      started = chains_started;
-      reg_read(RegIrqStatus, irq_status);
-      for (int unsigned offset = RegStatus; offset <= RegAddsHi; offset += 4)
-        if (reg_mapped(offset)) reg_read(offset, values[offset/4]);
       if (stopped_chain_due) begin
-        if ((irq_status & IrqAborted) == 0 || values[RegErrCode/4] != ErrAborted)
-          tb_error($sformatf(
-                   "after ABORT: IRQ_STATUS 0x%0x ERR_CODE %0d", irq_status, values[RegErrCode/4]));
-        if (esn_sensor_check_partial(values[RegLayersDone/4]) != 0)
+        reg_read(RegIrqStatus, irq_status);
+        reg_read(RegErrCode, error_code);
+        reg_read(RegLayersDone, layers_done);
+        if ((irq_status & IrqAborted) == 0 || error_code != ErrAborted)
+          tb_error($sformatf("after ABORT: IRQ_STATUS 0x%0x ERR_CODE %0d", irq_status, error_code));
+        if (esn_sensor_check_partial(layers_done) != 0)
           tb_error("memory outside the aborted layer differs from the model");
         stopped_chain_due = 1'b0;
-      end else if (chains_started == started) begin
-        expected = esn_sensor_expect_reg(RegIrqStatus, known);
-        if (known != 0 && (irq_status & IrqAll) != expected)
-          tb_error($sformatf("IRQ_STATUS 0x%0x, the model expects 0x%0x", irq_status, expected));
-        for (int unsigned offset = RegStatus; offset <= RegAddsHi; offset += 4) begin
-          if (!reg_mapped(offset) || offset == RegIrqStatus) continue;
-          expected = esn_sensor_expect_reg(offset, known);
-          if (known != 0 && values[offset/4] != expected)
-            tb_error($sformatf(
-                     "register 0x%03x reads 0x%08x, the model expects 0x%08x",
-                     offset,
-                     values[offset/4],
-                     expected
-                     ));
-        end
       end else begin
-        $display("[%0d] registers of the chain not compared, the next chain has started", cycle);
+        compared = 0;
+        irq_read = 1'b0;
+        pending_offsets.delete();
+        pending_values.delete();
+        for (int unsigned index = 0; index < ResultReads; index++) begin
+          reg_read(ResultOrder[index], value);
+          if (ResultOrder[index] == RegIrqStatus) begin
+            irq_status = value;
+            irq_read = 1'b1;
+          end
+          if (ResultOrder[index] != RegStatus) begin
+            pending_offsets.push_back(ResultOrder[index]);
+            pending_values.push_back(value);
+            continue;
+          end
+          if ((value & StatusBusy) != 0) break;
+          compare_result_reg(RegStatus, value);
+          foreach (pending_offsets[item]) compare_result_reg(pending_offsets[item], pending_values[item]);
+          compared += pending_offsets.size();
+          pending_offsets.delete();
+          pending_values.delete();
+        end
+        if (!irq_read) reg_read(RegIrqStatus, irq_status);
+        if (compared == ResultReads - 5) chains_fully_compared++;
+        else
+          $display("[%0d] %0d of %0d registers of chain %0d compared before the next start", cycle,
+                   compared, ResultReads - 5, ended_chain);
       end
       reg_write(RegIrqStatus, irq_status);
       apb_lock.put(1);
@@ -490,6 +557,7 @@ module tb_esn_sensor;
     int known;
     for (int unsigned offset = RegBinEvents; offset <= RegBinStarts; offset += 4) begin
       bus_read(offset, value);
+      $display("[%0d] %s: binner register 0x%03x reads %0d", cycle, what, offset, value);
       if (value != esn_sensor_expect_reg(offset, known))
         tb_error($sformatf(
                  "%s: register 0x%03x reads %0d, the model expects %0d",
@@ -508,17 +576,37 @@ module tb_esn_sensor;
     if (!u_memory.idle()) tb_error($sformatf("%s: AXI traffic still in flight", what));
   endtask
 
+  // Counts the polls that find a word held with both bitmaps waiting for their sets
+  task automatic watch_binner_status();
+    logic [31:0] status;
+    logic [31:0] held_full = BinHeld | BinSet0Full | BinSet1Full;
+    while (status_watch) begin
+      repeat (StatusPollCycles) @(posedge clk_i);
+      bus_read(RegBinStatus, status);
+      status_polls++;
+      if ((status & held_full) == held_full) held_with_sets_full++;
+    end
+  endtask
+
   // Streams, inference by inference against the model
   task automatic test_stream();
     program_binner();
     enable_binner();
+    status_watch = expect_held;
+    fork
+      watch_binner_status();
+    join_none
     run_stream(stream_spec, seed);
     if (second_stream_spec != "") run_stream(second_stream_spec, seed + 1);
+    status_watch = 1'b0;
     close_inference();
     wait_chains_done();
     check_binner_idle("after the stream");
     if (chains_started == 0) tb_error("no chain started");
-    if (expect_held && held_cycles == 0) tb_error("the stream was never held");
+    if (expect_held && held_cycles == 0) tb_error("s_axis_aer_tready was never low with a word presented");
+    if (expect_held && held_with_sets_full == 0)
+      tb_error("BIN_STATUS never showed HELD with both sets full while the stream ran");
+    if (expect_wrap && esn_sensor_wrapped_windows() == 0) tb_error("no window of the stream crossed 2^32");
   endtask
 
   // Bits a settings register keeps, the others read as zero
@@ -652,6 +740,9 @@ module tb_esn_sensor;
       begin
         wait (chains_started != 0 && chain_running);
         repeat ($urandom % 500) @(posedge clk_i);
+        while (esn_sensor_window_open() == 0) @(posedge clk_i);
+        $display("[%0d] reset with timestep %0d of set %0d open", cycle,
+                 esn_sensor_window_status() >> 8 & 'h1F, esn_sensor_window_status() >> 16 & 1);
         apb_lock.get(1);
         stream_abandon = 1'b1;
         reset_epoch++;
@@ -666,6 +757,10 @@ module tb_esn_sensor;
         void'(esn_sensor_stream_next(word, delay));
         fork
           present_word(word);
+          begin
+            @(posedge clk_i);
+            if (!aer_tvalid) tb_error("no word presented in the first cycle after reset");
+          end
         join_none
         reg_expect(RegBinStatus, BinSweeping, BinSweeping | BinSet0Full | BinSet1Full,
                    "BIN_STATUS in the first cycle after reset");
@@ -744,6 +839,10 @@ module tb_esn_sensor;
     apb_last_waits = 0;
     aer_tvalid = 1'b0;
     aer_tdata = '0;
+    status_watch = 1'b0;
+    status_polls = 0;
+    chains_fully_compared = 0;
+    held_with_sets_full = 0;
     stream_pause = 1'b0;
     stream_abandon = 1'b0;
     reset_epoch = 0;
@@ -768,6 +867,7 @@ module tb_esn_sensor;
     if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 2_000_000;
     if (!$value$plusargs("after_reads=%d", after_reads)) after_reads = 20;
     if (!$value$plusargs("held=%d", expect_held)) expect_held = 1'b0;
+    if (!$value$plusargs("wrap=%d", expect_wrap)) expect_wrap = 1'b0;
 
     if (esn_sensor_build(chain_spec, seed) != 0) begin
       tb_error($sformatf("scenario build failed for \"%s\"", chain_spec));
