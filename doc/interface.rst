@@ -656,7 +656,9 @@ with no classifier layer sends nothing and never sets ``CLASS``.
 
 A flush during the class words stops the frame: a word already presented
 stays valid until it is accepted, no further word of that frame is sent, and
-the frame therefore has no ``tlast`` word. A read error on the count
+the frame therefore has no ``tlast`` word. The flush is complete, and
+``BUSY`` falls, only once that word has been accepted, so no word of the
+stopped frame follows the rise of ``ERROR`` or ``ABORTED``. A read error on the count
 read-back is an ``AXI_READ`` error like any other.
 
 Enable, disable and flush

@@ -117,6 +117,11 @@ When the stream and every chain have ended, ``BIN_EVENTS``, ``BIN_BACKWARD``,
 ``BIN_RANGE``, ``BIN_WINDOWS``, ``BIN_STARTS`` and ``BIN_STATUS`` are
 compared with the model.
 
+The regions of a set are compared beat by beat over the whole region
+(``D + H * L_max`` beats), except after a scan that outlived a disable. The
+model does not follow such a scan, so the next check of its set compares only
+the directory and the packets it points to.
+
 The idle timeout is modelled at the level of words: the model closes the
 window a few cycles after ``BIN_IDLE`` has passed with no word, and a test
 fails if a word is taken too close to the timeout to tell which side it
@@ -183,7 +188,10 @@ Abort during a chain        ``sensor_abort``: ``ABORT``     ``make test-sensor``
                             finished layers, the flush
                             (``BIN_STATUS`` clear after
                             the sweep), then the stream
-                            again
+                            again; ``sensor_abort_class``:
+                            ``ABORT`` after the first
+                            class word, at most one more
+                            word and no ``tlast``
 Binner settings             ``sensor_enable``: reset        ``make test-sensor``
                             values of 0x100 to 0x13C
                             without ``pslverr``, random
@@ -194,6 +202,22 @@ Binner settings             ``sensor_enable``: reset        ``make test-sensor``
 Counters and status         every test, after the stream    ``make test-sensor``
                             and after disable, abort and
                             reset
+Enable during a scan        ``sensor_reenable``: disable    ``make test-sensor``
+                            and enable again while the
+                            scan of a 128-row window runs,
+                            fails unless the scan still
+                            wrote after the enable; no
+                            chain from that scan, then the
+                            stream again
+Write error on a scan       ``sensor_scan_error``: SLVERR   ``make test-sensor``
+                            on the last region of an
+                            inference with no chain
+                            running, ``ERR_CODE``,
+                            ``ERR_ADDR`` and
+                            ``IRQ_STATUS`` of the flush
+                            from idle, no chain from the
+                            faulty set, then the stream
+                            again
 APB ``START`` against a     ``sensor_race``: a set fills    ``make test-sensor``
 binner request              while an APB chain runs, and
                             ``START`` at seven offsets

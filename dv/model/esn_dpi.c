@@ -47,6 +47,14 @@ esn_image *esn_dpi_live_image(void) { return live_image(); }
 
 const esn_scenario *esn_dpi_scenario(void) { return &bench.scenario; }
 
+/* One faulty beat, or none with resp 0 */
+void esn_dpi_set_fault(uint32_t addr, int is_write, uint32_t resp) {
+  bench.fault.active = resp != 0;
+  bench.fault.addr = addr & ~15u;
+  bench.fault.is_write = is_write;
+  bench.fault.resp = resp;
+}
+
 /* Memory */
 
 void esn_mem_read_beat(unsigned int addr, uint32_t *data) {

@@ -225,6 +225,7 @@ void esn_scenario_free(esn_scenario *scenario);
 
 esn_image *esn_dpi_live_image(void);
 const esn_scenario *esn_dpi_scenario(void);
+void esn_dpi_set_fault(uint32_t addr, int is_write, uint32_t resp);
 uint32_t esn_expect_result_reg(const esn_model_result *result, uint32_t chain_base, uint32_t offset,
                                int *known);
 

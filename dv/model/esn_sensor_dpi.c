@@ -18,11 +18,13 @@ void esn_sensor_word(uint64_t word);
 void esn_sensor_idle(void);
 int esn_sensor_window_open(void);
 unsigned int esn_sensor_wrapped_windows(void);
+void esn_sensor_region_fault(unsigned int set, unsigned int t, unsigned int resp);
 unsigned int esn_sensor_window_status(void);
 unsigned int esn_sensor_pending(void);
 int esn_sensor_closing_marker(uint64_t *word);
 int esn_sensor_chain_start(unsigned int chain);
 int esn_sensor_check_regions(unsigned int set);
+void esn_sensor_packets_only(unsigned int set);
 int esn_sensor_check_chain(void);
 int esn_sensor_check_partial(unsigned int layers_done);
 void esn_sensor_rebase(void);
@@ -65,6 +67,7 @@ static struct {
   size_t stream_position;
   uint32_t wrapped_windows;
   uint32_t wrapped_start;
+  int packets_only[2];
 } sensor;
 
 /* Chains. Chain 0 is the generated one and reads set 0. Chains 1 and 2 are copies at a
@@ -162,6 +165,11 @@ int esn_sensor_build(const char *spec, unsigned int seed) {
          sensor.layers, sensor.chain_base[0], sensor.chain_base[1], sensor.chain_base[2], sensor.settings.set_base[0],
          sensor.settings.set_base[1]);
   return 0;
+}
+
+/* An error response to every write of the first beat of one region */
+void esn_sensor_region_fault(unsigned int set, unsigned int t, unsigned int resp) {
+  esn_dpi_set_fault(sensor.settings.set_base[set & 1u] + t * sensor.settings.t_stride, 1, resp);
 }
 
 unsigned int esn_sensor_setting(unsigned int offset) {
@@ -308,13 +316,27 @@ static void add_set_areas(esn_area_list *list, int undefined) {
   }
 }
 
+/* A scan that outlived a disable leaves the rest of its regions undefined, so the next check of
+   the set compares only the directory and packets of each region */
+void esn_sensor_packets_only(unsigned int set) { sensor.packets_only[set & 1u] = 1; }
+
+static uint32_t packet_end(uint32_t region) {
+  uint32_t end = (sensor.settings.height + 3u) / 4u;
+  for (uint32_t row = 0; row < sensor.settings.height; row++) {
+    uint32_t entry = esn_image_read32(sensor.expected, region + 4u * row);
+    uint32_t last = (entry & 0xFFFFFFu) + (entry >> 24);
+    if (last > end) end = last;
+  }
+  return end * BEAT;
+}
+
 /* The regions of one set, as the chain that reads them starts reading */
 int esn_sensor_check_regions(unsigned int set) {
   esn_image *live = esn_dpi_live_image();
-  uint32_t region_bytes = esn_binner_region_bytes(&sensor.settings);
   uint32_t mismatches = 0, reported = 0;
   for (uint32_t t = 0; t < sensor.settings.timesteps; t++) {
     uint32_t region = sensor.settings.set_base[set] + t * sensor.settings.t_stride;
+    uint32_t region_bytes = sensor.packets_only[set] ? packet_end(region) : esn_binner_region_bytes(&sensor.settings);
     for (uint32_t offset = 0; offset < region_bytes; offset += BEAT) {
       uint8_t want[BEAT], got[BEAT];
       esn_image_read(sensor.expected, region + offset, want, BEAT);
@@ -329,6 +351,7 @@ int esn_sensor_check_regions(unsigned int set) {
       printf("\n");
     }
   }
+  sensor.packets_only[set] = 0;
   char what[48];
   snprintf(what, sizeof what, "regions of set %u", set);
   return report(what, mismatches);

@@ -30,18 +30,20 @@ SENSOR_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(SENSOR_MODE
 SENSOR_MODEL_LIB := $(SENSOR_BUILD)/libesn_sensor_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (stream, enable, abort, reset,
-# race), +spec is the chain that every inference runs (its first layer reads the binner's
+# race, scan_error, reenable), +spec is the chain that every inference runs (its first layer reads the binner's
 # regions, so it has cin=2), +stream and +stream2 are the word streams (keys in
 # esn_sensor_dpi.c), +window and +idle the binner settings and +cls_bp the backpressure on
 # m_axis_cls in percent. +held=1 fails the test unless a word was held with both sets full,
-# and +wrap=1 unless a window crossed 2^32.
+# and +wrap=1 unless a window crossed 2^32. +abort_class=1 aborts after the first class word
+# instead of after +after_reads read bursts.
 TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sensor_backward \
   sensor_range sensor_still_markers sensor_still_idle sensor_backpressure sensor_enable \
-  sensor_abort sensor_reset sensor_race
+  sensor_abort sensor_abort_class sensor_reset sensor_race sensor_scan_error sensor_reenable
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
-# Known failures, one reason each
-TB_SENSOR_KNOWN_FAIL :=
+# Known failures, one reason each:
+#   sensor_abort_class    a class word presented at ABORT is taken after ABORTED is set
+TB_SENSOR_KNOWN_FAIL := sensor_abort_class
 
 SENSOR_CHAIN := h=16 w=16 cin=2 cout=10 k=3 t=2 cls=1
 SENSOR_DEEP := h=24 w=20 cin=2 cout=16 k=5 s=2 t=4 wi=6 wo=3; cout=24 k=3; cout=12 k=1 cls=1
@@ -70,10 +72,18 @@ TB_ARGS_sensor_enable := +verilator+seed+110 +test=enable +seed=110 +window=100 
   +spec="$(SENSOR_CHAIN)" +stream="words=300 step=4 gap=3" +stream2="words=600 step=4 gap=3"
 TB_ARGS_sensor_abort := +verilator+seed+111 +test=abort +seed=111 +window=100 +after_reads=30 \
   +spec="h=16 w=16 cin=2 cout=16 k=3 t=2; cout=10 k=3 cls=1" +stream="words=600 step=2 gap=30"
+TB_ARGS_sensor_abort_class := +verilator+seed+115 +test=abort +abort_class=1 +seed=115 +window=100 \
+  +cls_bp=90 +spec="h=16 w=16 cin=2 cout=16 k=3 t=2; cout=10 k=3 cls=1" \
+  +stream="words=600 step=2 gap=30"
 TB_ARGS_sensor_reset := +verilator+seed+112 +test=reset +seed=112 +window=100 \
   +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=8"
 TB_ARGS_sensor_race := +verilator+seed+113 +test=race +seed=113 +window=100 +cls_bp=0 \
   +spec="$(SENSOR_CHAIN)" +stream="words=60 step=4 gap=1" +stream2="words=40 step=6 gap=0"
+TB_ARGS_sensor_scan_error := +verilator+seed+114 +test=scan_error +seed=114 +window=100 \
+  +spec="$(SENSOR_CHAIN)" +stream="words=200 step=4 gap=3" +stream2="words=30 step=4 gap=3"
+TB_ARGS_sensor_reenable := +verilator+seed+116 +test=reenable +seed=116 +window=400 \
+  +spec="h=128 w=16 cin=2 cout=4 k=3 t=1 cls=1" +stream="words=40 step=4 gap=3" \
+  +stream2="words=300 step=4 gap=3"
 
 # Long runs
 TB_ARGS_sensor_map_128 := +verilator+seed+121 +test=stream +seed=121 +window=500 \

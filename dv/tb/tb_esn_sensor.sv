@@ -34,6 +34,7 @@ module tb_esn_sensor;
   localparam logic [31:0] IrqClass = 32'h10;
   localparam logic [31:0] IrqAll = 32'h1F;
   localparam logic [31:0] IrqChainEnd = IrqDone | IrqError | IrqAborted;
+  localparam logic [1:0] RespSlverr = 2'b10;
 
   // Chains, binner model, streams and checks (C side)
   import "DPI-C" function int esn_sensor_build(
@@ -47,11 +48,17 @@ module tb_esn_sensor;
   import "DPI-C" function void esn_sensor_idle();
   import "DPI-C" function int esn_sensor_window_open();
   import "DPI-C" function int unsigned esn_sensor_wrapped_windows();
+  import "DPI-C" function void esn_sensor_region_fault(
+    input int unsigned set,
+    input int unsigned t,
+    input int unsigned resp
+  );
   import "DPI-C" function int unsigned esn_sensor_window_status();
   import "DPI-C" function int unsigned esn_sensor_pending();
   import "DPI-C" function int esn_sensor_closing_marker(output longint unsigned word);
   import "DPI-C" function int esn_sensor_chain_start(input int unsigned chain);
   import "DPI-C" function int esn_sensor_check_regions(input int unsigned set);
+  import "DPI-C" function void esn_sensor_packets_only(input int unsigned set);
   import "DPI-C" function int esn_sensor_check_chain();
   import "DPI-C" function int esn_sensor_check_partial(input int unsigned layers_done);
   import "DPI-C" function void esn_sensor_rebase();
@@ -148,6 +155,7 @@ module tb_esn_sensor;
   longint unsigned after_reads;
   bit expect_held;
   bit expect_wrap;
+  bit abort_in_class;
 
   // Chains as seen at the ports
   logic [31:0] chain_base[ChainCount];
@@ -159,13 +167,16 @@ module tb_esn_sensor;
   bit stopped_chain_due;
   int unsigned chains_started;
   int unsigned chains_ended;
+  longint unsigned chain_end_cycle;
   int unsigned binner_starts;
   int unsigned apb_wins;
   longint unsigned reads_at_start;
   int unsigned start_order[$];
+  int unsigned set_write_bursts;
 
   // Class words of the running chain
   logic [31:0] class_words[$];
+  int unsigned class_words_at_abort;
   bit class_last_seen;
   bit class_hold_last;
   bit class_release;
@@ -294,7 +305,9 @@ module tb_esn_sensor;
       cls_tready <= 1'b0;
     end else begin
       if (cls_tvalid && cls_tready) begin
-        if (!chain_running) tb_error($sformatf("class word 0x%08x with no chain running", cls_tdata));
+        if (!chain_running)
+          tb_error($sformatf("class word 0x%08x taken %0d cycles after irq_o rose at the end of chain %0d",
+                             cls_tdata, cycle - chain_end_cycle, running_chain));
         if (class_last_seen) tb_error("class word after the tlast of the frame");
         class_words.push_back(cls_tdata);
         if (cls_tlast) class_last_seen <= 1'b1;
@@ -322,6 +335,9 @@ module tb_esn_sensor;
 
   // Chain starts and first input reads, seen on AR. A chain reads its first descriptor first.
   always @(posedge clk_i) begin
+    if (rst_ni && m_axi_awvalid && m_axi_awready)
+      for (int unsigned set = 0; set < 2; set++)
+        if (m_axi_awaddr >= set_base[set] && m_axi_awaddr - set_base[set] < set_bytes) set_write_bursts++;
     if (rst_ni && m_axi_arvalid && m_axi_arready) begin
       for (int unsigned chain = 0; chain < ChainCount; chain++)
         if (m_axi_araddr == chain_base[chain]) chain_started(chain);
@@ -380,6 +396,7 @@ module tb_esn_sensor;
         end
       end
       chain_running = 1'b0;
+      chain_end_cycle = cycle;
       region_check_due[0] = 1'b0;
       region_check_due[1] = 1'b0;
       chains_ended++;
@@ -465,6 +482,21 @@ module tb_esn_sensor;
           tb_error($sformatf("after ABORT: IRQ_STATUS 0x%0x ERR_CODE %0d", irq_status, error_code));
         if (esn_sensor_check_partial(layers_done) != 0)
           tb_error("memory outside the aborted layer differs from the model");
+        if (abort_in_class && (class_last_seen || class_words.size() > class_words_at_abort + 1))
+          tb_error($sformatf(
+                   "class frame went on after ABORT: %0d words then, %0d at the end, tlast %0d",
+                   class_words_at_abort,
+                   class_words.size(),
+                   class_last_seen
+                   ));
+        if (abort_in_class)
+          foreach (class_words[index])
+            if (class_words[index] != esn_sensor_class_word(index))
+              tb_error($sformatf("class %0d before ABORT: count %0d, the model expects %0d", index,
+                                 class_words[index], esn_sensor_class_word(index)));
+        if (abort_in_class)
+          $display("[%0d] ABORT after %0d class words, %0d taken in all", cycle, class_words_at_abort,
+                   class_words.size());
         stopped_chain_due = 1'b0;
       end else begin
         compared = 0;
@@ -684,11 +716,14 @@ module tb_esn_sensor;
       drive_stream();
       begin
         wait (chain_running && running_chain != ApbChain);
-        wait (u_memory.read_bursts >= reads_at_start + after_reads || !chain_running);
+        if (!abort_in_class)
+          wait (u_memory.read_bursts >= reads_at_start + after_reads || !chain_running);
         drain_stream();
+        if (abort_in_class) while (chain_running && class_words.size() == 0) @(posedge clk_i);
         if (chain_running) begin
           stopped_chain_due = 1'b1;
           bus_write(RegCtrl, CtrlAbort);
+          class_words_at_abort = class_words.size();
           esn_sensor_discard();
           wait (!stopped_chain_due);
           enable_binner_after_flush();
@@ -726,6 +761,86 @@ module tb_esn_sensor;
     repeat (SettleCycles) @(posedge clk_i);
     esn_sensor_rebase();
     last_accept_cycle = cycle;
+  endtask
+
+  // SLVERR on a scan write with no chain running: the flush from idle, then the stream again.
+  // The second stream stays within one inference, so that only the closing marker ends its
+  // last window and no word is accepted after the faulty scan.
+  task automatic test_scan_error();
+    logic [31:0] irq_status;
+    int unsigned set;
+    int unsigned timesteps;
+    program_binner();
+    enable_binner();
+    run_stream(stream_spec, seed);
+    close_inference();
+    wait_chains_done();
+    if (chains_started == 0) tb_error("no chain ran before the faulty scan");
+
+    set = esn_sensor_window_status() >> 16 & 1;
+    timesteps = (esn_sensor_setting(RegBinShape) >> 16 & 'h1F) + 1;
+    esn_sensor_region_fault(set, timesteps - 1, RespSlverr);
+    u_memory.clear_errors();
+    run_stream(second_stream_spec, seed + 1);
+    if (esn_sensor_window_status() != ((timesteps - 1) << 8 | set << 16))
+      tb_error("the second stream did not stay in one inference up to its last window");
+    close_inference();
+    while (!irq_o) @(posedge clk_i);
+    esn_sensor_discard();
+    esn_sensor_region_fault(0, 0, 0);
+
+    bus_read(RegIrqStatus, irq_status);
+    if ((irq_status & IrqAll) != IrqError)
+      tb_error($sformatf("IRQ_STATUS 0x%0x after the faulty scan, expected ERROR alone", irq_status));
+    bus_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after the faulty scan");
+    bus_expect(RegErrCode, ErrAxiWrite, '1, "ERR_CODE after the faulty scan");
+    if (!u_memory.error_seen || !u_memory.error_is_write) tb_error("the memory answered no write with SLVERR");
+    else bus_expect(RegErrAddr, u_memory.error_burst_addr, '1, "ERR_ADDR after the faulty scan");
+    bus_write(RegIrqStatus, irq_status);
+    if (chain_running) tb_error("a chain started from the faulty set");
+    enable_binner_after_flush();
+
+    run_stream(stream_spec, seed + 2);
+    close_inference();
+    wait_chains_done();
+    check_binner_idle("after the faulty scan");
+  endtask
+
+  // Disable and enable again while the scan of the first window still runs. The first stream
+  // stays in that window, and the closing marker starts its scan just before the disable.
+  task automatic test_reenable();
+    int unsigned writes_at_enable;
+    int unsigned writes_at_first_word;
+    longint unsigned words_at_enable;
+    program_binner();
+    enable_binner();
+    run_stream(stream_spec, seed);
+    if (esn_sensor_window_status() != 0 || chains_started != 0)
+      tb_error("the first stream went past its first window");
+    close_inference();
+    bus_write(RegBinCtrl, '0);
+    bus_write(RegBinCtrl, BinEnable);
+    writes_at_enable = set_write_bursts;
+    words_at_enable = words_accepted;
+    fork
+      begin
+        while (words_accepted == words_at_enable) @(posedge clk_i);
+        writes_at_first_word = set_write_bursts;
+      end
+    join_none
+    esn_sensor_enable(window);
+    esn_sensor_packets_only(0);
+    last_accept_cycle = cycle;
+    bus_expect(RegBinStatus, BinSweeping, BinSweeping | BinSet0Full | BinSet1Full,
+               "BIN_STATUS after the enable");
+
+    run_stream(second_stream_spec, seed + 1);
+    close_inference();
+    wait_chains_done();
+    check_binner_idle("after the enable");
+    $display("[%0d] %0d region write bursts by the enable, %0d by the first word after it", cycle,
+             writes_at_enable, writes_at_first_word);
+    if (writes_at_first_word <= writes_at_enable) tb_error("the scan had ended before the enable");
   endtask
 
   // Reset in mid-window with a word presented in the first cycle after it
@@ -853,6 +968,8 @@ module tb_esn_sensor;
     class_release = 1'b0;
     stopped_chain_due = 1'b0;
     chain_running = 1'b0;
+    chain_end_cycle = 0;
+    set_write_bursts = 0;
 
     // Plusargs
     if (!$value$plusargs("test=%s", test_kind)) test_kind = "stream";
@@ -868,6 +985,7 @@ module tb_esn_sensor;
     if (!$value$plusargs("after_reads=%d", after_reads)) after_reads = 20;
     if (!$value$plusargs("held=%d", expect_held)) expect_held = 1'b0;
     if (!$value$plusargs("wrap=%d", expect_wrap)) expect_wrap = 1'b0;
+    if (!$value$plusargs("abort_class=%d", abort_in_class)) abort_in_class = 1'b0;
 
     if (esn_sensor_build(chain_spec, seed) != 0) begin
       tb_error($sformatf("scenario build failed for \"%s\"", chain_spec));
@@ -898,6 +1016,8 @@ module tb_esn_sensor;
       "abort":  test_abort();
       "reset":  test_reset();
       "race":   test_start_race();
+      "scan_error": test_scan_error();
+      "reenable": test_reenable();
       default:  tb_error($sformatf("unknown test kind %s", test_kind));
     endcase
     if (apb_off_timing != 0)

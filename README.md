@@ -142,7 +142,9 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | Target-layer throughput is 28.5% of peak against 35% | Two changes were measured. Loading windows while the tile's masks load, with a mask loader that keeps a whole tile in flight, moved the figure from 26.8% to 28.5%. Requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. The remaining losses are in the breakdown above: the launch is held by the mask filter and the accumulator in 17% of SPU cycles, and most of the 23% without a window item lie before the first add (the first tile's masks arrive 2,345 cycles after START, read in turn with the pass's weights) and after the last add (the commit and the writes of the last tile). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
 | `top_abort_streamed` (in `make test-top-long`) fails | The encoder's input_held and the neuron unit's encoder_stable checks fire in the clear cycle of the flush after an abort on a streamed layer. The checks need the clear cycle excluded, as was done for the encoder's write handshake; not yet rerun. Listed in `TB_KNOWN_FAIL`. |
 | `make test-top-long` is outside CI | Its last full run passed 9 of its 10 tests, with `top_abort_streamed` the known failure. |
-| `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
+| `sensor_abort_class` (in `make test-sensor`) fails | With `ABORT` written after the first class word of a frame, `ABORTED` is set and `BUSY` falls while the next class word is still presented, and that word is taken some cycles after the interrupt. `doc/interface.rst` requires the flush to wait for the presented word. Listed in `TB_SENSOR_KNOWN_FAIL`. |
+| `esn_sensor` tests compare the registers of few chains | A binner request that is pending when a chain ends starts the next chain in the following cycles, and that start clears `ERR_CODE`, `LAYERS_DONE`, `MALFORMED_ROWS`, `EVENTS` and `ADDS` before any APB read can reach them. Those registers are compared only for the chains that end with no request pending, which include the last chain of every test. Memory and class words are compared for every chain. |
+| The binner's idle timeout is checked only away from its boundary | The testbench lets the model close a window a few cycles after `BIN_IDLE` has passed and fails a test that takes a word too close to the timeout, so the exact closing cycle is not checked. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
