@@ -131,104 +131,85 @@ Chains are three copies of one generated chain. Chains 0 and 1 read sets 0
 and 1, and chain 2 is started over APB on its own input. The first layer has
 ``C_in = 2``, and ``BIN_SHAPE`` is taken from it. Each test is a line in
 ``dv/tb/sensor.mk``. ``make test-sensor`` runs the first list in CI and
-``make test-sensor-long`` the long runs.
+``make test-sensor-long`` the long runs. With ``JOBS=2`` on a shared 8-core
+machine at a load average of about 20, ``make test-sensor`` took 7.8 minutes
+after the build, with ``sensor_backpressure`` (163,000 cycles) the longest
+test.
 
-==========================  ==============================  ======================
-Item                        Test and what it checks         Make target
-==========================  ==============================  ======================
-Stream rates and window     ``sensor_smoke`` (200 us, a     ``make test-sensor``
-lengths                     word every 60 cycles),
-                            ``sensor_rates`` (60 us, words
-                            back to back, then every 30
-                            cycles, 60% class
-                            backpressure),
-                            ``sensor_window_long``
-                            (4,000 us)
-Large map at full rate      ``sensor_map_128`` (128 x 128,  ``make
-                            words back to back)             test-sensor-long``
-Timestamp wrap              ``sensor_wrap`` (stream from    ``make test-sensor``
-                            4,294,964,000 us, 300 us
-                            windows), fails unless a
-                            window crosses 2^32
-Backwards words             ``sensor_backward`` (15%        ``make test-sensor``
-                            backwards, markers among
-                            them), ``sensor_deep``          ``make
-                                                            test-sensor-long``
-Out-of-range events         ``sensor_range`` (20%, ``x``    ``make test-sensor``
-                            or ``y`` up to 511),
-                            ``sensor_deep``                 ``make
-                                                            test-sensor-long``
-Still scene with markers    ``sensor_still_markers``        ``make test-sensor``
-                            (markers only, every window
-                            empty)
-Still scene without         ``sensor_still_idle``           ``make test-sensor``
-markers                     (``BIN_IDLE`` 3,000 cycles,
-                            pauses of 9,000 cycles, a 1 s
-                            window that time never closes)
-Windows shorter than the    ``sensor_backpressure`` (20 us  ``make test-sensor``
-chain, both bitmaps busy    windows, words back to back,
-                            jumps over 1 to 3 windows),
-                            fails unless ``tready`` was
-                            low with a word presented and a
-                            ``BIN_STATUS`` read showed
-                            ``HELD`` with both sets full
-                            ``sensor_many`` (T = 1, 40 us)  ``make
-                                                            test-sensor-long``
-Reset in mid-window         ``sensor_reset``: reset at a    ``make test-sensor``
-                            random point of a chain with a
-                            window open, a word presented
-                            in the first cycle after reset
-                            (checked at the port),
-                            ``SWEEPING`` read in that
-                            cycle, ``tready`` low until
-                            enable, then the stream again
-Abort during a chain        ``sensor_abort``: ``ABORT``     ``make test-sensor``
-                            after 30 read bursts of a
-                            binner chain, memory of the
-                            finished layers, the flush
-                            (``BIN_STATUS`` clear after
-                            the sweep), then the stream
-                            again; ``sensor_abort_class``:
-                            ``ABORT`` after the first
-                            class word, at most one more
-                            word and no ``tlast``
-Binner settings             ``sensor_enable``: reset        ``make test-sensor``
-                            values of 0x100 to 0x13C
-                            without ``pslverr``, random
-                            read-back of every setting,
-                            writes ignored while enabled,
-                            disable in mid-window, enable
-                            again
-Counters and status         every test, after the stream    ``make test-sensor``
-                            and after disable, abort and
-                            reset
-Enable during a scan        ``sensor_reenable``: disable    ``make test-sensor``
-                            and enable again while the
-                            scan of a 128-row window runs,
-                            fails unless the scan still
-                            wrote after the enable; no
-                            chain from that scan, then the
-                            stream again
-Write error on a scan       ``sensor_scan_error``: SLVERR   ``make test-sensor``
-                            on the last region of an
-                            inference with no chain
-                            running, ``ERR_CODE``,
-                            ``ERR_ADDR`` and
-                            ``IRQ_STATUS`` of the flush
-                            from idle, no chain from the
-                            faulty set, then the stream
-                            again
-APB ``START`` against a     ``sensor_race``: a set fills    ``make test-sensor``
-binner request              while an APB chain runs, and
-                            ``START`` at seven offsets
-                            around the last class word
-Class counts                every chain with a classifier   ``make test-sensor``,
-                            layer                           ``make
-                                                            test-sensor-long``
-Deep chain on the binner    ``sensor_deep`` (three layers,  ``make
-                            5 x 5 stride-2 first layer,     test-sensor-long``
-                            T = 4)
-==========================  ==============================  ======================
+============================  ======================================  ==========================
+Item                          Test and what it checks                 Make target
+============================  ======================================  ==========================
+Stream rates and windows      ``sensor_smoke`` (200 us, a word every  ``make test-sensor``
+                              60 cycles), ``sensor_rates`` (60 us,
+                              words back to back, then every 30
+                              cycles, 60% class backpressure),
+                              ``sensor_window_long`` (4,000 us)
+Large map at full rate        ``sensor_map_128`` (128 x 128, words    ``make test-sensor-long``
+                              back to back)
+Timestamp wrap                ``sensor_wrap`` (stream from            ``make test-sensor``
+                              4,294,964,000 us, 300 us windows),
+                              fails unless a window crosses 2^32
+Backwards words               ``sensor_backward`` (15% backwards,     ``make test-sensor``;
+                              markers among them); ``sensor_deep``    ``make test-sensor-long``
+Out-of-range events           ``sensor_range`` (20%, ``x`` or ``y``   ``make test-sensor``;
+                              up to 511); ``sensor_deep``             ``make test-sensor-long``
+Still scene, markers          ``sensor_still_markers`` (markers       ``make test-sensor``
+                              only, every window empty)
+Still scene, no markers       ``sensor_still_idle`` (``BIN_IDLE``     ``make test-sensor``
+                              3,000 cycles, pauses of 9,000 cycles,
+                              a 1 s window that time never closes)
+Windows shorter than a chain  ``sensor_backpressure`` (20 us          ``make test-sensor``;
+                              windows, words back to back, jumps      ``make test-sensor-long``
+                              over 1 to 3 windows), fails unless
+                              ``tready`` was low with a word
+                              presented and a ``BIN_STATUS`` read
+                              showed ``HELD`` with both sets full,
+                              so both bitmaps were busy;
+                              ``sensor_many`` (T = 1, 40 us)
+Reset in mid-window           ``sensor_reset``: reset at a random     ``make test-sensor``
+                              point of a chain with a window open, a
+                              word presented in the first cycle
+                              after reset (checked at the port),
+                              ``SWEEPING`` read in that cycle,
+                              ``tready`` low until enable, then the
+                              stream again
+Abort during a chain          ``sensor_abort``: ``ABORT`` after 30    ``make test-sensor``
+                              read bursts of a binner chain, memory
+                              of the finished layers, the flush
+                              (``BIN_STATUS`` clear after the
+                              sweep), then the stream again;
+                              ``sensor_abort_class``: ``ABORT``
+                              after the first class word, at most
+                              one more word, no ``tlast`` and none
+                              after ``ABORTED``
+Binner settings               ``sensor_enable``: reset values of      ``make test-sensor``
+                              0x100 to 0x13C without ``pslverr``,
+                              random read-back of every setting,
+                              writes ignored while enabled, disable
+                              in mid-window, enable again
+Counters and status           every test, after the stream and after  ``make test-sensor``
+                              disable, abort, reset and the scan
+                              error
+Enable during a scan          ``sensor_reenable``: disable and        ``make test-sensor``
+                              enable again while the scan of a
+                              128-row window runs, fails unless the
+                              scan still wrote after the enable; no
+                              chain from that scan, then the stream
+                              again
+Write error on a scan         ``sensor_scan_error``: SLVERR on the    ``make test-sensor``
+                              last region of an inference with no
+                              chain running, ``ERR_CODE``,
+                              ``ERR_ADDR`` and ``IRQ_STATUS`` of the
+                              flush from idle, no chain from the
+                              faulty set, then the stream again
+``START`` against a request   ``sensor_race``: a set fills while an   ``make test-sensor``
+                              APB chain runs, and ``START`` at seven
+                              offsets around the last class word
+Class counts                  every chain with a classifier layer     ``make test-sensor``;
+                                                                      ``make test-sensor-long``
+Deep chain on the binner      ``sensor_deep`` (three layers, 5 x 5    ``make test-sensor-long``
+                              stride-2 first layer, T = 4)
+============================  ======================================  ==========================
 
 Invariants
 ----------
