@@ -123,9 +123,9 @@ model does not follow such a scan, so the next check of its set compares only
 the directory and the packets it points to.
 
 The idle timeout is modelled at the level of words: the model closes the
-window a few cycles after ``BIN_IDLE`` has passed with no word, and a test
-fails if a word is taken too close to the timeout to tell which side it
-falls on.
+window four cycles after ``BIN_IDLE`` has passed with no word, and a test
+fails if a word is taken within four cycles of the timeout, where the side
+it falls on cannot be told.
 
 Chains are three copies of one generated chain. Chains 0 and 1 read sets 0
 and 1, and chain 2 is started over APB on its own input. The first layer has
@@ -158,6 +158,10 @@ Still scene, markers          ``sensor_still_markers`` (markers       ``make tes
 Still scene, no markers       ``sensor_still_idle`` (``BIN_IDLE``     ``make test-sensor``
                               3,000 cycles, pauses of 9,000 cycles,
                               a 1 s window that time never closes)
+Idle timeout near its edge    ``sensor_idle_edges``: ``BIN_IDLE``     ``make test-sensor``
+                              1,000 cycles, pauses of 995 cycles
+                              that must not close the window, then
+                              of 1,005 cycles that must
 Windows shorter than a chain  ``sensor_backpressure`` (20 us          ``make test-sensor``;
                               windows, words back to back, jumps      ``make test-sensor-long``
                               over 1 to 3 windows), fails unless

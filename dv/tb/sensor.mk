@@ -37,8 +37,9 @@ SENSOR_MODEL_LIB := $(SENSOR_BUILD)/libesn_sensor_model.a
 # and +wrap=1 unless a window crossed 2^32. +abort_class=1 aborts after the first class word
 # instead of after +after_reads read bursts.
 TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sensor_backward \
-  sensor_range sensor_still_markers sensor_still_idle sensor_backpressure sensor_enable \
-  sensor_abort sensor_abort_class sensor_reset sensor_race sensor_scan_error sensor_reenable
+  sensor_range sensor_still_markers sensor_still_idle sensor_idle_edges sensor_backpressure \
+  sensor_enable sensor_abort sensor_abort_class sensor_reset sensor_race sensor_scan_error \
+  sensor_reenable
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
 # Known failures, one reason each:
@@ -66,6 +67,9 @@ TB_ARGS_sensor_still_markers := +verilator+seed+107 +test=stream +seed=107 +wind
 TB_ARGS_sensor_still_idle := +verilator+seed+108 +test=stream +seed=108 +window=1000000 \
   +idle=3000 +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" \
   +stream="words=120 step=3 gap=10 pause=0.1:9000"
+TB_ARGS_sensor_idle_edges := +verilator+seed+117 +test=stream +seed=117 +window=1000000 +idle=1000 \
+  +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" +stream="words=60 step=3 gap=0 pause=0.2:994" \
+  +stream2="words=60 step=3 gap=0 pause=0.2:1004"
 TB_ARGS_sensor_backpressure := +verilator+seed+109 +test=stream +seed=109 +window=20 +held=1 \
   +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=0 jump=0.02"
 TB_ARGS_sensor_enable := +verilator+seed+110 +test=enable +seed=110 +window=100 \

@@ -144,7 +144,7 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | `make test-top-long` is outside CI | Its last full run passed 9 of its 10 tests, with `top_abort_streamed` the known failure. |
 | `sensor_abort_class` (in `make test-sensor`) fails | With `ABORT` written after the first class word of a frame, `ABORTED` is set and `BUSY` falls while the next class word is still presented, and that word is taken some cycles after the interrupt. `doc/interface.rst` requires the flush to wait for the presented word. Listed in `TB_SENSOR_KNOWN_FAIL`. |
 | `esn_sensor` tests compare the registers of few chains | A binner request that is pending when a chain ends starts the next chain in the following cycles, and that start clears `ERR_CODE`, `LAYERS_DONE`, `MALFORMED_ROWS`, `EVENTS` and `ADDS` before any APB read can reach them. Those registers are compared only for the chains that end with no request pending, which include the last chain of every test. Memory and class words are compared for every chain. |
-| The binner's idle timeout is checked only away from its boundary | The testbench lets the model close a window a few cycles after `BIN_IDLE` has passed and fails a test that takes a word too close to the timeout, so the exact closing cycle is not checked. |
+| The binner's idle timeout is checked to within five cycles | The testbench lets the model close a window four cycles after `BIN_IDLE` has passed and fails a test that takes a word closer to the timeout than that, so the exact closing cycle is not checked. `sensor_idle_edges` takes words five cycles on either side. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
