@@ -132,9 +132,10 @@ and 1, and chain 2 is started over APB on its own input. The first layer has
 ``C_in = 2``, and ``BIN_SHAPE`` is taken from it. Each test is a line in
 ``dv/tb/sensor.mk``. ``make test-sensor`` runs the first list in CI and
 ``make test-sensor-long`` the long runs. With ``JOBS=2`` on a shared 8-core
-machine at a load average of about 20, ``make test-sensor`` took 7.8 minutes
-after the build, with ``sensor_backpressure`` (163,000 cycles) the longest
-test.
+machine, ``make test-sensor`` took 4.2 minutes after the build for its 17
+tests, and 7.8 minutes for 16 of them at a load average of about 20.
+``sensor_backpressure`` (163,000 cycles) is the longest test.
+``make test-sensor-long`` took 9.9 minutes, most of it in ``sensor_many``.
 
 ============================  ======================================  ==========================
 Item                          Test and what it checks                 Make target
