@@ -243,6 +243,127 @@ A layer is streamed when its weights do not stay resident for a pass
 kernel. Failing tests stay in their list and are named in ``TB_KNOWN_FAIL``
 with a reason, so they run in CI without failing it.
 
+Sensor top
+----------
+
+The ``esn_sensor`` testbench (``dv/tb/tb_esn_sensor.sv``) drives address-event
+words on ``s_axis_aer`` and lets the binner start its chains, so every
+inference goes through the binner, a scan, a chain and the class stream. The
+binner model (``dv/model/esn_binner_model.c``) takes every accepted word in
+order and predicts the windows, the input regions of each set, the order of
+the chain starts and the binner counters. At each chain start the regions of
+the set it reads are compared with the model, and the layer model is run on
+them. When the chain ends, the whole memory outside the two sets, the class
+words on ``m_axis_cls`` (count, values and ``tlast``) and the chain's
+registers are compared. A start clears the chain's registers, so each of
+them is compared only when a ``STATUS`` read after it still shows ``BUSY``
+low. A pending request is served as soon as the block is idle, so the
+registers of a chain that ends with a request pending cannot be read at all.
+They are compared for the chains that end with none pending, which include
+the last chain of every test.
+When the stream and every chain have ended, ``BIN_EVENTS``, ``BIN_BACKWARD``,
+``BIN_RANGE``, ``BIN_WINDOWS``, ``BIN_STARTS`` and ``BIN_STATUS`` are
+compared with the model.
+
+The regions of a set are compared beat by beat over the whole region
+(``D + H * L_max`` beats), except after a scan that outlived a disable. The
+model does not follow such a scan, so the next check of its set compares only
+the directory and the packets it points to.
+
+The idle timeout is modelled at the level of words: the model closes the
+window four cycles after ``BIN_IDLE`` has passed with no word, and a test
+fails if a word is taken within four cycles of the timeout, where the side
+it falls on cannot be told.
+
+Chains are three copies of one generated chain. Chains 0 and 1 read sets 0
+and 1, and chain 2 is started over APB on its own input. The first layer has
+``C_in = 2``, and ``BIN_SHAPE`` is taken from it. Each test is a line in
+``dv/tb/sensor.mk``. ``make test-sensor`` runs the first list in CI and
+``make test-sensor-long`` the long runs. With ``JOBS=2`` on a shared 8-core
+machine, ``make test-sensor`` took 4.2 minutes after the build for its 17
+tests, and 7.8 minutes for 16 of them at a load average of about 20.
+``sensor_backpressure`` (163,000 cycles) is the longest test.
+``make test-sensor-long`` took 9.9 minutes, most of it in ``sensor_many``.
+
+============================  ======================================  ==========================
+Item                          Test and what it checks                 Make target
+============================  ======================================  ==========================
+Stream rates and windows      ``sensor_smoke`` (200 us, a word every  ``make test-sensor``
+                              60 cycles), ``sensor_rates`` (60 us,
+                              words back to back, then every 30
+                              cycles, 60% class backpressure),
+                              ``sensor_window_long`` (4,000 us)
+Large map at full rate        ``sensor_map_128`` (128 x 128, words    ``make test-sensor-long``
+                              back to back)
+Timestamp wrap                ``sensor_wrap`` (stream from            ``make test-sensor``
+                              4,294,964,000 us, 300 us windows),
+                              fails unless a window crosses 2^32
+Backwards words               ``sensor_backward`` (15% backwards,     ``make test-sensor``;
+                              markers among them); ``sensor_deep``    ``make test-sensor-long``
+Out-of-range events           ``sensor_range`` (20%, ``x`` or ``y``   ``make test-sensor``;
+                              up to 511); ``sensor_deep``             ``make test-sensor-long``
+Still scene, markers          ``sensor_still_markers`` (markers       ``make test-sensor``
+                              only, every window empty)
+Still scene, no markers       ``sensor_still_idle`` (``BIN_IDLE``     ``make test-sensor``
+                              3,000 cycles, pauses of 9,000 cycles,
+                              a 1 s window that time never closes)
+Idle timeout near its edge    ``sensor_idle_edges``: ``BIN_IDLE``     ``make test-sensor``
+                              1,000 cycles, pauses of 995 cycles
+                              that must not close the window, then
+                              of 1,005 cycles that must
+Windows shorter than a chain  ``sensor_backpressure`` (20 us          ``make test-sensor``;
+                              windows, words back to back, jumps      ``make test-sensor-long``
+                              over 1 to 3 windows), fails unless
+                              ``tready`` was low with a word
+                              presented and a ``BIN_STATUS`` read
+                              showed ``HELD`` with both sets full,
+                              so both bitmaps were busy;
+                              ``sensor_many`` (T = 1, 40 us)
+Reset in mid-window           ``sensor_reset``: reset at a random     ``make test-sensor``
+                              point of a chain with a window open, a
+                              word presented in the first cycle
+                              after reset (checked at the port),
+                              ``SWEEPING`` read in that cycle,
+                              ``tready`` low until enable, then the
+                              stream again
+Abort during a chain          ``sensor_abort``: ``ABORT`` after 30    ``make test-sensor``
+                              read bursts of a binner chain, memory
+                              of the finished layers, the flush
+                              (``BIN_STATUS`` clear after the
+                              sweep), then the stream again;
+                              ``sensor_abort_class``: ``ABORT``
+                              after the first class word, at most
+                              one more word, no ``tlast`` and none
+                              after ``ABORTED``
+Binner settings               ``sensor_enable``: reset values of      ``make test-sensor``
+                              0x100 to 0x13C without ``pslverr``,
+                              random read-back of every setting,
+                              writes ignored while enabled, disable
+                              in mid-window, enable again
+Counters and status           every test, after the stream and after  ``make test-sensor``
+                              disable, abort, reset and the scan
+                              error
+Enable during a scan          ``sensor_reenable``: disable and        ``make test-sensor``
+                              enable again while the scan of a
+                              128-row window runs, fails unless the
+                              scan still wrote after the enable; no
+                              chain from that scan, then the stream
+                              again
+Write error on a scan         ``sensor_scan_error``: SLVERR on the    ``make test-sensor``
+                              last region of an inference with no
+                              chain running, ``ERR_CODE``,
+                              ``ERR_ADDR`` and ``IRQ_STATUS`` of the
+                              flush from idle, no chain from the
+                              faulty set, then the stream again
+``START`` against a request   ``sensor_race``: a set fills while an   ``make test-sensor``
+                              APB chain runs, and ``START`` at seven
+                              offsets around the last class word
+Class counts                  every chain with a classifier layer     ``make test-sensor``;
+                                                                      ``make test-sensor-long``
+Deep chain on the binner      ``sensor_deep`` (three layers, 5 x 5    ``make test-sensor-long``
+                              stride-2 first layer, T = 4)
+============================  ======================================  ==========================
+
 Invariants
 ----------
 

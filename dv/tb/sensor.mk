@@ -30,17 +30,21 @@ SENSOR_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(SENSOR_MODE
 SENSOR_MODEL_LIB := $(SENSOR_BUILD)/libesn_sensor_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (stream, enable, abort, reset,
-# race), +spec is the chain that every inference runs (its first layer reads the binner's
+# race, scan_error, reenable), +spec is the chain that every inference runs (its first layer reads the binner's
 # regions, so it has cin=2), +stream and +stream2 are the word streams (keys in
 # esn_sensor_dpi.c), +window and +idle the binner settings and +cls_bp the backpressure on
-# m_axis_cls in percent.
+# m_axis_cls in percent. +held=1 fails the test unless a word was held with both sets full,
+# and +wrap=1 unless a window crossed 2^32. +abort_class=1 aborts after the first class word
+# instead of after +after_reads read bursts.
 TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sensor_backward \
-  sensor_range sensor_still_markers sensor_still_idle sensor_backpressure sensor_enable \
-  sensor_abort sensor_reset sensor_race
+  sensor_range sensor_still_markers sensor_still_idle sensor_idle_edges sensor_backpressure \
+  sensor_enable sensor_abort sensor_abort_class sensor_reset sensor_race sensor_scan_error \
+  sensor_reenable
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
-# Known failures, one reason each
-TB_SENSOR_KNOWN_FAIL :=
+# Known failures, one reason each:
+#   sensor_abort_class    a class word presented at ABORT is taken after ABORTED is set
+TB_SENSOR_KNOWN_FAIL := sensor_abort_class
 
 SENSOR_CHAIN := h=16 w=16 cin=2 cout=10 k=3 t=2 cls=1
 SENSOR_DEEP := h=24 w=20 cin=2 cout=16 k=5 s=2 t=4 wi=6 wo=3; cout=24 k=3; cout=12 k=1 cls=1
@@ -52,7 +56,7 @@ TB_ARGS_sensor_rates := +verilator+seed+102 +test=stream +seed=102 +window=60 +c
   +stream2="words=200 step=5 gap=30"
 TB_ARGS_sensor_window_long := +verilator+seed+103 +test=stream +seed=103 +window=4000 \
   +spec="h=8 w=12 cin=2 cout=4 k=3 t=2 wi=3 cls=1" +stream="words=500 step=40 gap=2"
-TB_ARGS_sensor_wrap := +verilator+seed+104 +test=stream +seed=104 +window=300 \
+TB_ARGS_sensor_wrap := +verilator+seed+104 +test=stream +seed=104 +window=300 +wrap=1 \
   +spec="$(SENSOR_CHAIN)" +stream="words=500 step=10 gap=3 start=4294964000"
 TB_ARGS_sensor_backward := +verilator+seed+105 +test=stream +seed=105 +window=150 \
   +spec="$(SENSOR_CHAIN)" +stream="words=500 step=4 gap=3 back=0.15 marker=0.05"
@@ -63,16 +67,27 @@ TB_ARGS_sensor_still_markers := +verilator+seed+107 +test=stream +seed=107 +wind
 TB_ARGS_sensor_still_idle := +verilator+seed+108 +test=stream +seed=108 +window=1000000 \
   +idle=3000 +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" \
   +stream="words=120 step=3 gap=10 pause=0.1:9000"
+TB_ARGS_sensor_idle_edges := +verilator+seed+117 +test=stream +seed=117 +window=1000000 +idle=1000 \
+  +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" +stream="words=60 step=3 gap=0 pause=0.2:994" \
+  +stream2="words=60 step=3 gap=0 pause=0.2:1004"
 TB_ARGS_sensor_backpressure := +verilator+seed+109 +test=stream +seed=109 +window=20 +held=1 \
   +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=0 jump=0.02"
 TB_ARGS_sensor_enable := +verilator+seed+110 +test=enable +seed=110 +window=100 \
   +spec="$(SENSOR_CHAIN)" +stream="words=300 step=4 gap=3" +stream2="words=600 step=4 gap=3"
 TB_ARGS_sensor_abort := +verilator+seed+111 +test=abort +seed=111 +window=100 +after_reads=30 \
   +spec="h=16 w=16 cin=2 cout=16 k=3 t=2; cout=10 k=3 cls=1" +stream="words=600 step=2 gap=30"
+TB_ARGS_sensor_abort_class := +verilator+seed+115 +test=abort +abort_class=1 +seed=115 +window=100 \
+  +cls_bp=90 +spec="h=16 w=16 cin=2 cout=16 k=3 t=2; cout=10 k=3 cls=1" \
+  +stream="words=600 step=2 gap=30"
 TB_ARGS_sensor_reset := +verilator+seed+112 +test=reset +seed=112 +window=100 \
   +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=8"
 TB_ARGS_sensor_race := +verilator+seed+113 +test=race +seed=113 +window=100 +cls_bp=0 \
   +spec="$(SENSOR_CHAIN)" +stream="words=60 step=4 gap=1" +stream2="words=40 step=6 gap=0"
+TB_ARGS_sensor_scan_error := +verilator+seed+114 +test=scan_error +seed=114 +window=100 \
+  +spec="$(SENSOR_CHAIN)" +stream="words=200 step=4 gap=3" +stream2="words=30 step=4 gap=3"
+TB_ARGS_sensor_reenable := +verilator+seed+116 +test=reenable +seed=116 +window=400 \
+  +spec="h=128 w=16 cin=2 cout=4 k=3 t=1 cls=1" +stream="words=40 step=4 gap=3" \
+  +stream2="words=300 step=4 gap=3"
 
 # Long runs
 TB_ARGS_sensor_map_128 := +verilator+seed+121 +test=stream +seed=121 +window=500 \
