@@ -136,7 +136,7 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 |---|---|---|---|---|
 | `esn_spu` | 355,809 | 108 | -349 ps | `make synth-esn_spu`, run before the psum RAM columns were aligned to lanes (140 macros now, not rerun) |
 | `esn_group` | not run to the end | | | `make synth-esn_group` |
-| `esn_binner` | 49,357 | 8 | +158 ps | `make synth-esn_binner` |
+| `esn_binner` | 49,784 | 8 | +182 ps | `make synth-esn_binner` |
 
 ## Known issues
 
