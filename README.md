@@ -83,33 +83,14 @@ the core's file list `rtl/esn_core.f` followed by its own `rtl/<top>.f`.
 `JOBS` sets the parallelism: independent goals and the parts of `make test`
 run side by side in `JOBS` slots, and each part prints its own summary line.
 
-Most of the time of `make test` goes into the two top-level testbench
-builds. One build of the `esn_mem` testbench (`make tb-build` with `JOBS=2`,
-on a shared machine with a load average of about 20) spent 131 s in
-Verilator's conversion and 618 s compiling C++. Verilator wrote 553 files
-(97 MB) and compiles them as one unit of evaluation code and one of
-initialization code per job. Nearly 90% of the C++ is specialized per
-instance, because Verilator substitutes the signals that drive an
-instance's inputs into its code, so each of the 64 gap decoders gets its own
-copy. The evaluation units take most of the compile time, and we now
-compile them with `-O1` instead of Verilator's default `-Os`:
-
-| Measurement | `-Os` | `-O1` |
-|---|---|---|
-| One evaluation unit, both settings compiled at the same time, CPU time | 117 s | 93 s |
-| Both evaluation units and their header, recompiled one setting after the other, CPU time | 333 s | 224 s |
-| Full `make tb-build`, C++ stage (wall time) | 618 s | 402 s |
-| Full `make tb-build`, CPU time | 460 s | 462 s |
-| `tb-top_smoke`, `tb-top_k3`, `tb-top_abort`, CPU time | 1.3, 21.8, 8.7 s | 1.2 to 1.5, 19.9 to 23.7, 8.2 to 8.3 s |
-
-The first two rows recompile parts of one `make tb-build` through the
-makefile that Verilator writes into the build folder. The first row is the
-fair comparison, because both compiles shared one machine load, and it gives
-about 20% less compile time. The two full builds
-ran at different loads (Verilator's conversion alone took 100 s of CPU time
-in one and 141 s in the other), so their totals do not isolate the setting.
-The run times did not change beyond the noise. The unit testbenches still
-build with `-Os`.
+Most of the time of `make test` goes into the two top-level testbench builds.
+Verilator's conversion of the full design is single-threaded, and nearly 90%
+of the C++ it writes (97 MB for `esn_mem`) is specialized per instance, so
+each of the 64 gap decoders gets its own copy. The evaluation code is compiled
+with `-O1` instead of Verilator's default `-Os`, which took about 20% off the
+compile time of one evaluation unit when both settings were compiled side by
+side (`make tb-build`, 117 s against 93 s of CPU time); simulation times did
+not change beyond the noise.
 
 `make mutants` runs the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv`, each on a copy of the sources, against the unit
