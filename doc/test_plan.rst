@@ -408,7 +408,9 @@ adds rows until each kind has 15 live rows again. When the fetch unit, the
 accumulator and the encoder were split and the queues moved to
 ``esn_fifo``, the lines of m01, m03, m04, m10, m13 and m28 were gone, so
 those rows left the table and ``mutants.py draw --seed 2`` added m31 to m36.
-Rows whose line only moved to another file keep their fault.
+The binner's class-count queue moved to ``esn_fifo`` later, so m35 left the
+table too and ``mutants.py draw --seed 3`` added m37. Rows whose line only
+moved to another file keep their fault.
 
 ``make mutants`` copies the sources for every row, finds the line in the
 copy by its old text (in its file, or in the one RTL file it has moved to),
@@ -442,16 +444,15 @@ which the fault causes in the cycle after every end-of-pair entry.
 
 The status column holds each row's result or its waiver. The results below
 are from one run of ``make mutants-ci`` with ``JOBS=2`` on a shared 8-core
-machine, which took 16.8 minutes of wall-clock time for its 29 rows.
+machine, which took 16.8 minutes of wall-clock time for its 29 rows, and
+from ``make mutants MUTANTS=m37`` for the row drawn after it.
 
 ==========================  =====  ==========================================
 Result                      Rows   Notes
 ==========================  =====  ==========================================
-Killed by its test          25     m08 only after the broadcast check was
+Killed by its test          26     m08 only after the broadcast check was
                                    added to ``tb_fetch``
 Proved equivalent           2      m23 and m26, in 32 s and 2 s
 Waived                      2      m18 and m30, each with its reason in the
                                    table
-Not run                     1      m35, whose testbench ``unit-binner`` does
-                                   not build on the unchanged design
 ==========================  =====  ==========================================
