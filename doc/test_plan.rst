@@ -228,8 +228,8 @@ about 8 minutes:
 =====================  =====  ======  =====  =====  ============
 Target                 Tests  Passed  Known  Other  Wall-clock
 =====================  =====  ======  =====  =====  ============
-``make test-top``      49     48      1      0      8.5 minutes
-``make test-top-long`` 16     16      0      0      11 minutes
+``make test-top``      49     48      1      0      8 minutes
+``make test-top-long`` 17     17      0      0      11 minutes
 =====================  =====  ======  =====  =====  ============
 
 The known failure is ``perf_target`` at 0.285 of the 512-add peak against the

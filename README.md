@@ -140,7 +140,7 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | Item | Reason |
 |---|---|
 | Target-layer throughput is 28.5% of peak against 35% | Two changes were measured. Loading windows while the tile's masks load, with a mask loader that keeps a whole tile in flight, moved the figure from 26.8% to 28.5%. Requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. The remaining losses are in the breakdown above: the launch is held by the mask filter and the accumulator in 17% of SPU cycles, and most of the 23% without a window item lie before the first add (the first tile's masks arrive 2,345 cycles after START, read in turn with the pass's weights) and after the last add (the commit and the writes of the last tile). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
-| `make test-top-long` is outside CI | Its 16 tests passed in the last full run, which took 11 minutes with `JOBS=2` on a shared machine. |
+| `make test-top-long` is outside CI | Its 17 tests passed in the last full run, which took 11 minutes with `JOBS=2` on a shared machine. |
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
