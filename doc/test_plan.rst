@@ -222,15 +222,15 @@ Results
 ~~~~~~~
 
 The last runs of both lists, each with ``JOBS=2`` on a shared 8-core machine
-whose load average stayed between 17 and 25, after a testbench build of
-about 8 minutes:
+under a load average of about 15, after a testbench build of about 8
+minutes:
 
-=====================  =====  ======  =====  =====  ============
-Target                 Tests  Passed  Known  Other  Wall-clock
-=====================  =====  ======  =====  =====  ============
-``make test-top``      49     48      1      0      8 minutes
-``make test-top-long`` 17     17      0      0      11 minutes
-=====================  =====  ======  =====  =====  ============
+======================  =====  ======  ===========  ======  ============
+Target                  Tests  Passed  Known fails  Failed  Wall-clock
+======================  =====  ======  ===========  ======  ============
+``make test-top``       49     48      1            0       8 minutes
+``make test-top-long``  17     17      0            0       11 minutes
+======================  =====  ======  ===========  ======  ============
 
 The known failure is ``perf_target`` at 0.285 of the 512-add peak against the
 required 0.35. ``top_review_r11`` reports an SPU utilization of 0.65 with no
