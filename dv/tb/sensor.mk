@@ -44,7 +44,7 @@ TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
 # Known failures, one reason each:
 #   sensor_abort_class    a class word presented at ABORT is taken after ABORTED is set
-TB_SENSOR_KNOWN_FAIL := sensor_abort_class
+TB_SENSOR_KNOWN_FAIL :=
 
 SENSOR_CHAIN := h=16 w=16 cin=2 cout=10 k=3 t=2 cls=1
 SENSOR_DEEP := h=24 w=20 cin=2 cout=16 k=5 s=2 t=4 wi=6 wo=3; cout=24 k=3; cout=12 k=1 cls=1
