@@ -42,8 +42,7 @@ TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sens
   sensor_reenable
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
-# Known failures, one reason each:
-#   sensor_abort_class    a class word presented at ABORT is taken after ABORTED is set
+# Known failures, one reason each
 TB_SENSOR_KNOWN_FAIL :=
 
 SENSOR_CHAIN := h=16 w=16 cin=2 cout=10 k=3 t=2 cls=1
