@@ -165,10 +165,13 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | Item | Reason |
 |---|---|
 | Target-layer throughput is 31.9% of peak against 35% | Four changes were measured with `make tb-perf_target`. Loading windows while the tile's masks load moved the figure from 26.8% to 28.5%, and requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. Granting descriptor, row pointer, mask and window reads ahead of weight reads brought the first add from 2,088 to 1,288 cycles after START (29.5%). Running a resident layer one timestep per batch lets each context commit while the next ones compute, which removed the context waits and the gaps at tile changes and gave 31.9% (22,026 cycles). The requirement needs about 20,050 cycles. Of the remaining losses in the breakdown above, the launch is held by the mask filter and the accumulator in 18.5% of SPU cycles. The 16.5% without a window item lie almost entirely before the first add (1,306 cycles, spent reading the descriptor, the row pointer tables and then the masks and the window's directory and packets, each read taking about 250 cycles) and after the last add (2,332 cycles, where the last tile's final membranes alone are 2,048 write beats). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
-| `make test-top-long` is outside CI | Its 17 tests passed in the last full run, which took 11 minutes with `JOBS=2` on a shared machine. |
+| `make test-top-long` and `make test-sensor-long` are outside CI | Their 17 and 3 tests passed in their last full runs, which took 11 and 10 minutes with `JOBS=2` on a shared machine. |
 | `esn_sensor` tests compare the registers of few chains | A binner request that is pending when a chain ends starts the next chain in the following cycles, and that start clears `ERR_CODE`, `LAYERS_DONE`, `MALFORMED_ROWS`, `EVENTS` and `ADDS` before any APB read can reach them. Those registers are compared only for the chains that end with no request pending, which include the last chain of every test. Memory and class words are compared for every chain. |
 | The binner's idle timeout is checked to within five cycles | The testbench lets the model close a window four cycles after `BIN_IDLE` has passed and fails a test that takes a word closer to the timeout than that, so the exact closing cycle is not checked. `sensor_idle_edges` takes words five cycles on either side. |
+| Mutant equivalence is proved with Yosys's equivalence passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` runs `equiv_make`, `equiv_simple` and `equiv_status -assert` on the mutated module and the original instead, with the flops as cut points, which takes seconds. A fault that only an unreachable state shows cannot be proved this way, and a module with large RAM models (the accumulator lanes) does not finish within the limit. |
+| Some testbench checks are weaker than they look | The fetch unit's broadcast check excuses a private row within 40 cycles of the decoder's own last private row. The top-level read check ignores descriptor reads and reads outside every structure the scenario allocated. `tb_sbuf`, `tb_fetch` and `tb_binner` read internal signals, and `tb_fetch` fails its existing coverage or rate checks on seeds 5 and 7 (its default seed passes). |
+| A few data registers load every cycle | The gap decoder's `ones` and `span`, the S-Buffer checker's directory and region limits and the M-Buffer's ring read group are recomputed every cycle from the fixed layer configuration; an enable would need a configuration-load strobe. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
 | `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build, measured under Building and testing. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. The whole command has not been timed again since the testbench builds moved to `-O1`. |
-| Performance at 99% sparsity is read-bound in the fetch unit | About 0.75 S-Buffer reads per cycle per SPU; the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
+| Throughput at 99% spike sparsity is bound by pair changes | At 99% the pair change takes 44% of SPU cycles and the layer reaches 0.034 of the peak (`make test-sparsity`). The fetch unit reads about 0.75 S-Buffer beats per cycle per SPU there, and the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
