@@ -168,6 +168,8 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | `make test-top-long` and `make test-sensor-long` are outside CI | Their 17 and 3 tests passed in their last full runs, which took 11 and 10 minutes with `JOBS=2` on a shared machine. |
 | `esn_sensor` tests compare the registers of few chains | A binner request that is pending when a chain ends starts the next chain in the following cycles, and that start clears `ERR_CODE`, `LAYERS_DONE`, `MALFORMED_ROWS`, `EVENTS` and `ADDS` before any APB read can reach them. Those registers are compared only for the chains that end with no request pending, which include the last chain of every test. Memory and class words are compared for every chain. |
 | The binner's idle timeout is checked to within five cycles | The testbench lets the model close a window four cycles after `BIN_IDLE` has passed and fails a test that takes a word closer to the timeout than that, so the exact closing cycle is not checked. `sensor_idle_edges` takes words five cycles on either side. |
+| Some `esn_sensor` cases are not tested | Enabling the binner while a chain runs, a scan error while a chain runs, a read error on the class-count read-back and a flush while a scan still reads its bitmap have no test. The binner counters are compared only once the stream has ended, and `BIN_STATUS` fields `t` and `set` only when idle. `tb_binner` never toggles enable, flush or the class stream, so those are exercised only at the top level. |
+| A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
 | Mutant equivalence is proved with Yosys's equivalence passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` runs `equiv_make`, `equiv_simple` and `equiv_status -assert` on the mutated module and the original instead, with the flops as cut points, which takes seconds. A fault that only an unreachable state shows cannot be proved this way, and a module with large RAM models (the accumulator lanes) does not finish within the limit. |
 | Some testbench checks are weaker than they look | The fetch unit's broadcast check excuses a private row within 40 cycles of the decoder's own last private row. The top-level read check ignores descriptor reads and reads outside every structure the scenario allocated. `tb_sbuf`, `tb_fetch` and `tb_binner` read internal signals, and `tb_fetch` fails its existing coverage or rate checks on seeds 5 and 7 (its default seed passes). |
 | A few data registers load every cycle | The gap decoder's `ones` and `span`, the S-Buffer checker's directory and region limits and the M-Buffer's ring read group are recomputed every cycle from the fixed layer configuration; an enable would need a configuration-load strobe. |
