@@ -124,16 +124,29 @@ At 95% and 99% sparsity the pair change takes 13% and 39% of SPU cycles.
 
 `make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
 OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
-paths at the slow corner (WC) for one 533 MHz clock. `make synth-<module>`
-runs one module, for example `make synth-esn_mem` for the whole design.
-`syn/` holds the flow configuration, the constraints and the report script.
-The slack is taken after synthesis with the drivers sized as the floorplan
-step would size them, and with no wires. There is no `make pnr` target so far.
+paths at the slow corner (WC) for one 533 MHz clock, followed by the failing
+endpoints grouped by start and end register. `make synth-<module>` runs one
+module, for example `make synth-esn_mem` for the whole design. `syn/` holds
+the flow configuration, the constraints and the report script. The slack is
+taken after synthesis with the drivers sized as the floorplan step would size
+them, and with no wires. There is no `make pnr` target so far.
 
 | Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
 |---|---|---|---|---|
-| `esn_spu` | 355,809 | 108 | -349 ps | `make synth-esn_spu`, run before the psum RAM columns were aligned to lanes (140 macros now, not rerun) |
-| `esn_group` | not run to the end | | | `make synth-esn_group` |
+| `esn_spu` | 387,862 | 140 | +234 ps | `make synth-esn_spu` |
+| `esn_group` | not run | | | `make synth-esn_group` |
+| `esn_mem` | not run | | | `make synth-esn_mem` |
+
+The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
+its 585 failing endpoints were in the fetch unit. The row dispatcher picked
+the broadcast span of a row with a chain of eight compare-and-select steps
+behind the row queue's read mux, and the launch's pops reached the decoder
+stream FIFOs through a subtract and compare per entry. The row queue now has
+a head register, the span is chosen by comparing all pairs of columns at
+once, the decoder prepares its FIFO contents for every pop count so the pop
+only selects, and the decoders take the layer settings from local flops. The
+worst paths left start at layer settings inputs, which the constraints give
+30% of the cycle outside the block.
 
 ## Known issues
 
@@ -145,7 +158,7 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
-| Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
+| `esn_group` and `esn_mem` are not synthesized | `make synth-esn_spu` took 25 to 42 minutes on a shared machine, and a group holds two SPUs besides the commit, neuron and encoder units, so its run did not fit beside the fixes. The leak multiply in `esn_neuron`, which follows a membrane RAM read in one stage, has therefore not been timed. |
 | `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
 | `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks now running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build: Verilator's conversion of the full design is single-threaded (about 4 minutes here on a loaded machine, 12 during this run), followed by about 390 C++ files. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. |
 | Performance at 99% sparsity is read-bound in the fetch unit | About 0.75 S-Buffer reads per cycle per SPU; the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
