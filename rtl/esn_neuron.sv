@@ -292,13 +292,22 @@ module esn_neuron
   end
 
   // Leak multiply
+  // The leak is taken while idle, like the group's first block, so the multiply starts at a flop.
+  logic [7:0] leak_q;
+
+  always_ff @(posedge clk_i) begin
+    if (neuron_idle_o) begin
+      leak_q <= seq_all_cfg_i.leak;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[0]) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         logic signed [MembraneWidth+7:0] product;
         membrane_t old_value;
         old_value = stage_tag_q[0].first_timestep ? '0 : membrane_rdata[lane];
-        product   = old_value * $signed({1'b0, seq_all_cfg_i.leak});
+        product   = old_value * $signed({1'b0, leak_q});
         scale_leaked_q[lane] <= product[MembraneWidth+7:8];
       end
       scale_current_q <= read_current_q;
