@@ -134,6 +134,7 @@ them, and with no wires. There is no `make pnr` target so far.
 | Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
 |---|---|---|---|---|
 | `esn_spu` | 387,862 | 140 | +234 ps | `make synth-esn_spu` |
+| `esn_neuron` | 42,513 | 8 | +153 ps | `make synth-esn_neuron` |
 | `esn_group` | not run | | | `make synth-esn_group` |
 | `esn_mem` | not run | | | `make synth-esn_mem` |
 
@@ -146,7 +147,10 @@ a head register, the span is chosen by comparing all pairs of columns at
 once, the decoder prepares its FIFO contents for every pop count so the pop
 only selects, and the decoders take the layer settings from local flops. The
 worst paths left start at layer settings inputs, which the constraints give
-30% of the cycle outside the block.
+30% of the cycle outside the block. In `esn_neuron` the leak multiply after
+the membrane read was the worst path at +51 ps, from the leak input. The leak
+is now loaded into a flop while the unit is idle, and the threshold compare of
+the fire stage is the worst path left.
 
 ## Known issues
 
@@ -158,7 +162,7 @@ worst paths left start at layer settings inputs, which the constraints give
 | `esn_sensor` and the event binner are not built | Its interface rules are fixed in `doc/interface.rst`; the RTL and tests are still to be written. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `make mutants` fails on one row and is outside CI | Row m08 (every gap-decoder descriptor sent through the private queue) survives, because it only delays broadcast rows by a cycle and no unit test bounds the decoder latency. The run takes longer than CI allows, mostly in the three `eqy` proofs. |
-| `esn_group` and `esn_mem` are not synthesized | `make synth-esn_spu` took 25 to 42 minutes on a shared machine, and a group holds two SPUs besides the commit, neuron and encoder units, so its run did not fit beside the fixes. The leak multiply in `esn_neuron`, which follows a membrane RAM read in one stage, has therefore not been timed. |
+| `esn_group` and `esn_mem` are not synthesized | `make synth-esn_spu` took 24 to 42 minutes on a shared machine, and a group holds two SPUs besides the commit, neuron and encoder units, so its run did not fit beside the fixes. Of the group's own units only `esn_neuron` has been timed on its own. The commit unit, the encoder and every path between units of a group are untimed. |
 | `esn_fetch.sv` is about 1,300 lines | It should be split into the pair sequencer, row walker and dispatcher. |
 | `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks now running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build: Verilator's conversion of the full design is single-threaded (about 4 minutes here on a loaded machine, 12 during this run), followed by about 390 C++ files. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. |
 | Performance at 99% sparsity is read-bound in the fetch unit | About 0.75 S-Buffer reads per cycle per SPU; the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
