@@ -146,19 +146,36 @@ At 95% and 99% sparsity the pair change takes 17% and 44% of SPU cycles.
 
 `make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
 OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
-paths at the slow corner (WC) for one 533 MHz clock. `make synth-<module>`
-runs one module, for example `make synth-esn_mem` for the whole design.
-The binner's modules and `esn_sensor` are read with `rtl/esn_sensor.f` in place
-of `rtl/esn_mem.f`.
-`syn/` holds the flow configuration, the constraints and the report script.
-The slack is taken after synthesis with the drivers sized as the floorplan
-step would size them, and with no wires. There is no `make pnr` target so far.
+paths at the slow corner (WC) for one 533 MHz clock, followed by the failing
+endpoints grouped by start and end register. `make synth-<module>` runs one
+module, for example `make synth-esn_mem` for the whole design. The binner's
+modules and `esn_sensor` are read with `rtl/esn_sensor.f` in place of
+`rtl/esn_mem.f`. `syn/` holds
+the flow configuration, the constraints and the report script. The slack is
+taken after synthesis with the drivers sized as the floorplan step would size
+them, and with no wires. There is no `make pnr` target so far.
 
 | Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
 |---|---|---|---|---|
-| `esn_spu` | 355,809 | 108 | -349 ps | `make synth-esn_spu`, run before the psum RAM columns were aligned to lanes (140 macros now, not rerun) |
-| `esn_group` | not run to the end | | | `make synth-esn_group` |
+| `esn_spu` | 387,862 | 140 | +234 ps | `make synth-esn_spu` |
+| `esn_neuron` | 42,513 | 8 | +153 ps | `make synth-esn_neuron` |
 | `esn_binner` | 49,784 | 8 | +182 ps | `make synth-esn_binner` |
+| `esn_group` | not run | | | `make synth-esn_group` |
+| `esn_mem` | not run | | | `make synth-esn_mem` |
+
+The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
+its 585 failing endpoints were in the fetch unit. The row dispatcher picked
+the broadcast span of a row with a chain of eight compare-and-select steps
+behind the row queue's read mux, and the launch's pops reached the decoder
+stream FIFOs through a subtract and compare per entry. The row queue now has
+a head register, the span is chosen by comparing all pairs of columns at
+once, the decoder prepares its FIFO contents for every pop count so the pop
+only selects, and the decoders take the layer settings from local flops. The
+worst paths left start at layer settings inputs, which the constraints give
+30% of the cycle outside the block. In `esn_neuron` the leak multiply after
+the membrane read was the worst path at +51 ps, from the leak input. The leak
+is now loaded into a flop while the unit is idle, and the threshold compare of
+the fire stage is the worst path left.
 
 ## Known issues
 
@@ -174,6 +191,6 @@ step would size them, and with no wires. There is no `make pnr` target so far.
 | Some testbench checks are weaker than they look | The fetch unit's broadcast check excuses a private row within 40 cycles of the decoder's own last private row. The top-level read check ignores descriptor reads and reads outside every structure the scenario allocated. `tb_sbuf`, `tb_fetch` and `tb_binner` read internal signals, and `tb_fetch` fails its existing coverage or rate checks on seeds 5 and 7 (its default seed passes). |
 | A few data registers load every cycle | The gap decoder's `ones` and `span`, the S-Buffer checker's directory and region limits and the M-Buffer's ring read group are recomputed every cycle from the fixed layer configuration; an enable would need a configuration-load strobe. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
-| Synthesis and timing not run on the whole design | Only unit-level estimates exist (the launch pop path closes with about 0.1 ns to spare at the slow corner without wires). |
+| `esn_group` and `esn_mem` are not synthesized | `make synth-esn_spu` took 24 to 42 minutes on a shared machine, and a group holds two SPUs besides the commit, neuron and encoder units, so its run did not fit beside the fixes. Of the group's own units only `esn_neuron` has been timed on its own. The commit unit, the encoder and every path between units of a group are untimed. |
 | `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build, measured under Building and testing. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. The whole command has not been timed again since the testbench builds moved to `-O1`. |
 | Throughput at 99% spike sparsity is bound by pair changes | At 99% the pair change takes 44% of SPU cycles and the layer reaches 0.034 of the peak (`make test-sparsity`). The fetch unit reads about 0.75 S-Buffer beats per cycle per SPU there, and the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
