@@ -192,5 +192,5 @@ the fire stage is the worst path left.
 | A few data registers load every cycle | The gap decoder's `ones` and `span`, the S-Buffer checker's directory and region limits and the M-Buffer's ring read group are recomputed every cycle from the fixed layer configuration; an enable would need a configuration-load strobe. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `esn_group` and `esn_mem` are not synthesized | `make synth-esn_spu` took 24 to 42 minutes on a shared machine, and a group holds two SPUs besides the commit, neuron and encoder units, so its run did not fit beside the fixes. Of the group's own units only `esn_neuron` has been timed on its own. The commit unit, the encoder and every path between units of a group are untimed. |
-| `make lint elab test` is above its aim of 10 minutes | With lint, elaboration, the unit testbenches and the model checks running beside the top-level testbench build, `time make JOBS=8 lint elab test` took 35 minutes on a shared machine whose load average stayed between 12 and 33 during the run, so it gives no figure for a quiet machine. The critical path is the top-level testbench build, measured under Building and testing. Verilator's lint of the full design also spends 1.5 to 5 minutes in conversion. The whole command has not been timed again since the testbench builds moved to `-O1`. |
+| `make lint elab test` is above its aim of 10 minutes | `time make JOBS=8 lint elab test` took 12 min 17 s (65 min of CPU time) on this 8-core machine while other builds ran, and `.ci/run` on a clean clone, which adds `mutants-ci`, took 17 min 37 s. The critical path is the two top-level testbench builds, where Verilator's conversion of the full design alone takes about 2 to 4 minutes on one thread. |
 | Throughput at 99% spike sparsity is bound by pair changes | At 99% the pair change takes 44% of SPU cycles and the layer reaches 0.034 of the peak (`make test-sparsity`). The fetch unit reads about 0.75 S-Buffer beats per cycle per SPU there, and the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
