@@ -189,7 +189,7 @@ the fire stage is the worst path left.
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
 | Mutant equivalence is proved with Yosys's equivalence passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` runs `equiv_make`, `equiv_simple` and `equiv_status -assert` on the mutated module and the original instead, with the flops as cut points, which takes seconds. A fault that only an unreachable state shows cannot be proved this way, and a module with large RAM models (the accumulator lanes) does not finish within the limit. |
 | Some testbench checks are weaker than they look | The fetch unit's broadcast check excuses a private row within 40 cycles of the decoder's own last private row. The top-level read check ignores descriptor reads and reads outside every structure the scenario allocated. `tb_sbuf`, `tb_fetch` and `tb_binner` read internal signals, and `tb_fetch` fails its existing coverage or rate checks on seeds 5 and 7 (its default seed passes). |
-| A few data registers load every cycle | The gap decoder's `ones` and `span`, the S-Buffer checker's directory and region limits and the M-Buffer's ring read group are recomputed every cycle from the fixed layer configuration; an enable would need a configuration-load strobe. |
+| A few data registers load every cycle | The gap decoder's `ones`, `span` and its copy of the layer settings, the S-Buffer checker's directory and region limits and the M-Buffer's ring read group are recomputed every cycle from the fixed layer configuration; an enable would need a configuration-load strobe. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
 | `esn_group` and `esn_mem` are not synthesized | `make synth-esn_spu` took 24 to 42 minutes on a shared machine, and a group holds two SPUs besides the commit, neuron and encoder units, so its run did not fit beside the fixes. Of the group's own units only `esn_neuron` has been timed on its own. The commit unit, the encoder and every path between units of a group are untimed. |
 | `make lint elab test` is above its aim of 10 minutes | `time make JOBS=8 lint elab test` took 12 min 17 s (65 min of CPU time) on this 8-core machine while other builds ran, and `.ci/run` on a clean clone, which adds `mutants-ci`, took 17 min 37 s. The critical path is the two top-level testbench builds, where Verilator's conversion of the full design alone takes about 2 to 4 minutes on one thread. |
