@@ -61,7 +61,7 @@ module esn_dma_write
 
   typedef struct packed {
     addr_t addr;
-    logic binner_last;
+    logic  binner_last;
   } b_entry_t;
 
   typedef struct packed {
@@ -94,6 +94,7 @@ module esn_dma_write
   entry_t buffer_write_data_s1;
   entry_t buffer_read_data_s1;
 
+  burst_t ready_push;
   burst_t ready_head;
   logic [ReadyWidth:0] ready_count;
 
@@ -245,24 +246,26 @@ module esn_dma_write
   );
 
   // Bursts whose data is complete in the buffer
+  assign ready_push = '{
+          binner_last: (client_q == client_t'(WrBinner)) && (beats_left_q == beats_t'(1)),
+          addr: burst_addr_q,
+          last_beat: burst_beat_q
+      };
+
   esn_fifo #(
       .entry_t(burst_t),
       .Depth  (ReadyDepth)
   ) u_ready (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (core_all_clear_i),
-      .push_i     (burst_done_s0),
-      .push_data_i('{
-          binner_last: (client_q == client_t'(WrBinner)) && (beats_left_q == beats_t'(1)),
-          addr: burst_addr_q,
-          last_beat: burst_beat_q
-      }),
-      .pop_i      (aw_load_s0),
-      .valid_o    (),
-      .head_o     (ready_head),
-      .full_o     (),
-      .count_o    (ready_count)
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(core_all_clear_i),
+      .push_i(burst_done_s0),
+      .push_data_i(ready_push),
+      .pop_i(aw_load_s0),
+      .valid_o(),
+      .head_o(ready_head),
+      .full_o(),
+      .count_o(ready_count)
   );
 
   // AW commit. From here the burst is issued, so its W beats are sent even during a flush.

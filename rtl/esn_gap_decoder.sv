@@ -637,7 +637,7 @@ module esn_gap_decoder
   // from the launch's merge. The pop only selects among them.
   localparam int unsigned PopCounts = 4;
 
-  stream_entry_t                                out_q      [OutDepth];
+  stream_entry_t                               out_q    [OutDepth];
   stream_entry_t [PopCounts-1:0][OutDepth-1:0] out_next;
   logic          [PopCounts-1:0][OutDepth-1:0] out_load;
 
