@@ -115,8 +115,8 @@ its current item, or holds a pair in its launch.
 The performance tests also print where each SPU's cycles go, counted by a
 bound testbench monitor from START to done. Each cycle of each SPU falls in
 exactly one class; the fractions below are over all eight SPUs, as printed by
-`make test-top`. They were printed before the last timing fixes in the fetch
-unit, when the target layer took 22,026 cycles.
+`make test-top`. They were printed before the last timing and clean-up changes
+were merged, when the target layer took 22,026 cycles.
 
 | Cycles of an SPU | `perf_target` | `perf_skew` |
 |---|---|---|
