@@ -194,6 +194,6 @@ the fire stage is the worst path left.
 | Some testbench checks are weaker than they look | The fetch unit's broadcast check excuses a private row within 40 cycles of the decoder's own last private row. The top-level read check ignores descriptor reads and reads outside every structure the scenario allocated. `tb_sbuf`, `tb_fetch` and `tb_binner` read internal signals, and `tb_fetch` fails its existing coverage or rate checks on seeds 5 and 7 (its default seed passes). |
 | A few data registers load every cycle | The gap decoder's `ones`, `span` and its copy of the layer settings, the S-Buffer checker's directory and region limits and the M-Buffer's ring read group are recomputed every cycle from the fixed layer configuration; an enable would need a configuration-load strobe. |
 | No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
-| `esn_group` and `esn_mem` are not synthesized | `make synth-esn_spu` took 24 to 42 minutes on a shared machine, and a group holds two SPUs besides the commit, neuron and encoder units, so its run did not fit beside the fixes. Each unit of a group has been timed on its own (`esn_spu`, `esn_commit`, `esn_neuron`, `esn_gap_encoder`), but the paths between them are untimed. The encoder meets the clock by 1 ps, on paths from the layer settings inputs into its timestep and block offsets. |
+| `esn_group` and `esn_mem` are not synthesized | `make synth-esn_spu` took 24 to 42 minutes on a shared machine, and a group holds two SPUs besides the commit, neuron and encoder units. One run of `make synth-esn_group` was still in ABC's technology mapping after 65 minutes and was not waited for. Each unit of a group has been timed on its own (`esn_spu`, `esn_commit`, `esn_neuron`, `esn_gap_encoder`), but the paths between them are untimed. The encoder meets the clock by 1 ps, on paths from the layer settings inputs into its timestep and block offsets. |
 | `make lint elab test` is above its aim of 10 minutes | `time make JOBS=8 lint elab test` took 12 min 17 s (65 min of CPU time) on this 8-core machine while other builds ran, and `.ci/run` on a clean clone, which adds `mutants-ci`, took 15 min 47 s. The critical path is the two top-level testbench builds, where Verilator's conversion of the full design alone takes about 2 to 4 minutes on one thread. |
 | Throughput at 99% spike sparsity is bound by pair changes | At 99% the pair change takes 44% of SPU cycles and the layer reaches 0.034 of the peak (`make test-sparsity`). The fetch unit reads about 0.75 S-Buffer beats per cycle per SPU there, and the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
