@@ -19,7 +19,7 @@ endif
 # Shipped tops: each is the core's file list rtl/esn_core.f and its own rtl/<top>.f
 TOPS := esn_mem esn_sensor
 
-TOP_FILES = $$(sed -e 's/\#.*//' rtl/esn_core.f rtl/$*.f)
+top_files = $(shell sed -e 's/\#.*//' rtl/esn_core.f rtl/$(1).f 2>/dev/null)
 TOP_LIST = @test -f rtl/$*.f || { echo "$@: file list rtl/$*.f not found"; exit 1; }
 
 # Unit testbenches build with one compile job each, because several build at once
@@ -48,11 +48,11 @@ lint: $(addprefix lint-verilator-,$(TOPS)) $(addprefix lint-slang-,$(TOPS))
 
 lint-verilator-%:
 	$(TOP_LIST)
-	$(VERILATOR) --lint-only -Wall -Irtl rtl/esn_lint.vlt $(TOP_FILES) --top-module $*
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/esn_lint.vlt $(call top_files,$*) --top-module $*
 
 lint-slang-%:
 	$(TOP_LIST)
-	$(SLANG) -q --top $* $(TOP_FILES)
+	$(SLANG) -q --top $* $(call top_files,$*)
 
 elab: $(addprefix elab-,$(TOPS))
 

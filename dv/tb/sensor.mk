@@ -22,7 +22,7 @@ SENSOR_BUILD := $(BUILD)/sensor
 SENSOR_LOGS := $(SENSOR_BUILD)/logs
 SENSOR_BIN := $(SENSOR_BUILD)/tb_esn_sensor
 SENSOR_RTL_LIST := rtl/esn_sensor.f
-SENSOR_RTL = $(shell sed -e 's/\#.*//' rtl/esn_core.f $(SENSOR_RTL_LIST) 2>/dev/null) $(wildcard rtl/checkers/*.sv)
+SENSOR_RTL = $(call top_files,esn_sensor) $(wildcard rtl/checkers/*.sv)
 SENSOR_SRCS := $(TB_DIR)/esn_tb_pkg.sv $(TB_DIR)/esn_axi_mem.sv $(TB_DIR)/esn_axi_chk.sv \
   $(TB_DIR)/tb_esn_sensor.sv
 SENSOR_MODEL_SRCS := $(MODEL_SRCS) $(BINNER_SRCS) $(MODEL_DIR)/esn_sensor_dpi.c

@@ -6,7 +6,7 @@ TB_LOGS := $(TB_BUILD)/logs
 TB_BIN := $(TB_BUILD)/tb_esn_mem
 TB_SRCS := $(TB_DIR)/esn_tb_pkg.sv $(TB_DIR)/esn_axi_mem.sv $(TB_DIR)/esn_axi_chk.sv \
   $(TB_DIR)/esn_perf_mon.sv $(TB_DIR)/tb_esn_mem.sv
-TB_RTL ?= $(shell sed -e 's/\#.*//' rtl/esn_core.f rtl/esn_mem.f) $(wildcard rtl/checkers/*.sv)
+TB_RTL ?= $(call top_files,esn_mem) $(wildcard rtl/checkers/*.sv)
 # The generated model is large, and most of its C++ is specialized per instance. The
 # evaluation code is compiled with -O1 instead of Verilator's default -Os, which takes about
 # a fifth less compile time for the same run time (README). -O0 builds faster still but runs
