@@ -407,7 +407,8 @@ Offset  Name                  Type  Reset         Meaning
 0x00C   ``IRQ_STATUS``        W1C   0             bit 0 ``DONE``, bit 1
                                                   ``ERROR``, bit 2 ``ABORTED``,
                                                   bit 3 ``STREAM``, bit 4
-                                                  ``CLASS``
+                                                  ``CLASS``, bit 5 ``RESULT``,
+                                                  bit 6 ``OVERRUN``
 0x010   ``IRQ_ENABLE``        RW    0             same bits
 0x014   ``CHAIN_BASE``        RW    0             first descriptor address,
                                                   bits [3:0] read 0
@@ -432,13 +433,16 @@ Offset  Name                  Type  Reset         Meaning
                                                   0x07C)
 0x100   binner registers      RW    see binner    ``esn_sensor`` only, 0x100 to
                                                   0x13F
+0x140   chain results         RO    see results   ``esn_sensor`` only, 0x140 to
+                                                  0x17F
 ======  ====================  ====  ============  ===============================
 
-The binner registers and ``IRQ_STATUS.CLASS`` exist only in ``esn_sensor``.
-There every word from 0x100 to 0x13F is mapped and answers without
-``pslverr``, and the binner section gives the meaning of each word. In
-``esn_mem`` the range is unmapped, and bit 4 of ``IRQ_STATUS`` and
-``IRQ_ENABLE`` is reserved like bits 31:5.
+The binner and result registers and ``IRQ_STATUS`` bits 4 to 6 (``CLASS``,
+``RESULT``, ``OVERRUN``) exist only in ``esn_sensor``. There every word from
+0x100 to 0x17F is mapped and answers without ``pslverr``, and the binner and
+chain result sections give the meaning of each word. In ``esn_mem`` the range
+is unmapped, and bits 4 to 6 of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are
+reserved like bits 31:7.
 
 Control
 ~~~~~~~
@@ -689,6 +693,74 @@ the same flush from idle: ``BUSY`` and ``FLUSHING`` rise, and the flush ends
 with ``AXI_WRITE`` reported as for a chain (``ERR_CODE``, ``ERR_ADDR``,
 ``IRQ_STATUS.ERROR``). A ``START`` or binner request taken in the same cycle
 ends with that error.
+
+Chain results
+~~~~~~~~~~~~~
+
+In ``esn_sensor`` chains can follow each other with no idle cycle that
+software could use: a binner request that is pending when a chain ends starts
+the next chain in the following cycles, and that start clears ``ERR_CODE``,
+``ERR_ADDR``, ``MALFORMED_ROWS``, ``LAYERS_DONE``, ``STREAM_ERR`` and the
+counters. The sensor top therefore keeps a copy of every ended chain's
+result, which stays readable until the next chain ends.
+
+A chain *ends* in the cycle in which ``DONE``, ``ERROR`` or ``ABORTED`` is
+set, whoever started it. In that cycle the result registers below are loaded
+with the chain's values as they stand at its end (the final counts, as read
+from the live registers after ``BUSY`` has fallen), ``RES_CHAINS`` grows by
+one and ``IRQ_STATUS.RESULT`` is set. If ``RESULT`` was already set in that
+cycle, ``IRQ_STATUS.OVERRUN`` is set as well, because the result before was
+never acknowledged. Software reads a result and then clears ``RESULT``. When
+a chain end and the write that clears ``RESULT`` take effect in the same
+cycle, ``RESULT`` stays set and ``OVERRUN`` is not set. A flush that the
+binner starts from idle after a scan's write error (see the binner's enable,
+disable and flush) also ends a chain in this sense, with ``RES_INFO.BINNER``
+clear and no layer done.
+
+The result registers change only at the end of the cycle in which a chain
+ends, so a read whose first access cycle is that cycle returns the previous
+result, and a read whose first access cycle is later returns the new one.
+A result read in pieces is consistent when ``OVERRUN`` and ``RES_CHAINS`` are
+unchanged across the reads.
+
+``RES_ERROR`` keeps the first stopping error since software last cleared it,
+so an error stays visible even after later chains have overwritten the
+result. It is loaded at a chain end with a nonzero error code only while its
+code field is zero. Writing any value to ``RES_ERROR`` clears it, and a
+chain end with an error in the same cycle as that write loads the new
+error.
+
+======  ======================  ====  =====  ====================================
+Offset  Name                    Type  Reset  Meaning
+======  ======================  ====  =====  ====================================
+0x140   ``RES_INFO``            RO    0      bits [2:0] ``ERR_CODE`` of the
+                                             chain, bit 4 ``STREAM_ERR``, bit 8
+                                             ``BINNER`` (started by a binner
+                                             request), bit 9 ``SET`` (the region
+                                             set of that request, 0 when
+                                             ``BINNER`` is clear), bit 16
+                                             ``CLASS`` (the chain ended with
+                                             ``DONE`` and ``CLASS`` together)
+0x144   ``RES_ERR_ADDR``        RO    0      ``ERR_ADDR`` of the chain
+0x148   ``RES_LAYERS_DONE``     RO    0      ``LAYERS_DONE`` of the chain
+0x14C   ``RES_MALFORMED_ROWS``  RO    0      ``MALFORMED_ROWS`` of the chain
+0x150   ``RES_CYCLES_LO``       RO    0      ``CYCLES`` of the chain, low word
+0x154   ``RES_CYCLES_HI``       RO    0      high word
+0x158   ``RES_EVENTS_LO``       RO    0      ``EVENTS`` of the chain, low word
+0x15C   ``RES_EVENTS_HI``       RO    0      high word
+0x160   ``RES_ADDS_LO``         RO    0      ``ADDS`` of the chain, low word
+0x164   ``RES_ADDS_HI``         RO    0      high word
+0x168   ``RES_CHAINS``          RO    0      chains ended since reset, wraps
+0x16C   ``RES_ERROR``           W     0      bits [2:0] code of the first
+                                             stopping error since cleared, bit 8
+                                             ``BINNER`` and bit 9 ``SET`` of its
+                                             chain, write clears
+======  ======================  ====  =====  ====================================
+
+The result words are plain copies and need no latching: the ``HI`` words
+return the copy taken at the chain end. Unlisted words of the range read as
+zero. Enabling or disabling the binner leaves the result registers alone,
+and only a reset clears them.
 
 Binner registers
 ~~~~~~~~~~~~~~~~

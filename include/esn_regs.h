@@ -23,6 +23,8 @@
 #define ESN_REG_SPU_BUSY(n)    (0x060u + 4u * (unsigned)(n))
 #define ESN_REG_BINNER_FIRST   0x100u
 #define ESN_REG_BINNER_LAST    0x13Cu
+#define ESN_REG_RESULT_FIRST   0x140u
+#define ESN_REG_RESULT_LAST    0x17Cu
 #define ESN_NUM_SPUS           8u
 
 #define ESN_ID_VALUE 0x45534E01u
@@ -42,10 +44,12 @@
 #define ESN_IRQ_ABORTED (1u << 2)
 #define ESN_IRQ_STREAM  (1u << 3)
 #define ESN_IRQ_CLASS   (1u << 4)
+#define ESN_IRQ_RESULT  (1u << 5)
+#define ESN_IRQ_OVERRUN (1u << 6)
 
 /* Implemented IRQ bits of each top; the others read zero */
 #define ESN_IRQ_MEM_BITS    0x0Fu
-#define ESN_IRQ_SENSOR_BITS 0x1Fu
+#define ESN_IRQ_SENSOR_BITS 0x7Fu
 
 #define ESN_CHAIN_BASE_MASK 0xFFFFFFF0u
 
@@ -185,6 +189,29 @@
    (((unsigned)(code_width) & 0xFu) << 24))
 
 #define ESN_BIN_WINDOW_MAX 0x7FFFFFFFu
+
+/* Chain result registers (esn_sensor) */
+#define ESN_REG_RES_INFO           0x140u
+#define ESN_REG_RES_ERR_ADDR       0x144u
+#define ESN_REG_RES_LAYERS_DONE    0x148u
+#define ESN_REG_RES_MALFORMED_ROWS 0x14Cu
+#define ESN_REG_RES_CYCLES_LO      0x150u
+#define ESN_REG_RES_CYCLES_HI      0x154u
+#define ESN_REG_RES_EVENTS_LO      0x158u
+#define ESN_REG_RES_EVENTS_HI      0x15Cu
+#define ESN_REG_RES_ADDS_LO        0x160u
+#define ESN_REG_RES_ADDS_HI        0x164u
+#define ESN_REG_RES_CHAINS         0x168u
+#define ESN_REG_RES_ERROR          0x16Cu
+
+#define ESN_RES_INFO_ERR_MASK   0x7u
+#define ESN_RES_INFO_STREAM_ERR (1u << 4)
+#define ESN_RES_INFO_BINNER     (1u << 8)
+#define ESN_RES_INFO_SET        (1u << 9)
+#define ESN_RES_INFO_CLASS      (1u << 16)
+#define ESN_RES_ERROR_CODE_MASK 0x7u
+#define ESN_RES_ERROR_BINNER    (1u << 8)
+#define ESN_RES_ERROR_SET       (1u << 9)
 
 /* Address-event word */
 #define ESN_AER_X_SHIFT        32u
