@@ -384,6 +384,26 @@ by an AW is dropped. ``STATUS.BUSY`` stays high until the flush is complete.
 Memory written by the stopped layer is undefined. A later ``START`` runs
 normally.
 
+Errors of the next layer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a layer that is not ``last`` computes and drains, the block can read and
+checks the next layer's descriptor and reads its row pointer tables, masks
+and resident weights. An error found there (a failed descriptor check,
+``MASK_TABLE``, or ``SLVERR`` or ``DECERR`` on one of these reads) is held.
+It takes effect only once the current layer has completed, that is after
+its last write response and after ``LAYERS_DONE`` has counted it, and the
+chain then stops with that error exactly as if the next layer had just
+started: same ``ERR_CODE`` and ``ERR_ADDR``, same flush, same interrupt. If
+the current layer stops first with an error of its own or an abort, that
+error is reported and the held one is dropped.
+
+A chain that stops can therefore have read the descriptor, the row pointer
+tables, the masks and the weights of the layer after the one in which it
+stopped, never that layer's input regions, and nothing of a layer whose
+descriptor failed its check but the descriptor itself. In ``esn_sensor``
+these early reads never release a region set or start a class frame.
+
 Registers
 ---------
 
@@ -525,8 +545,11 @@ Concurrent accesses
 * Two output blocks, or two timesteps, written to overlapping memory: the
   final content of the overlap is undefined.
 * A layer reading memory that the same layer writes: undefined. A layer reads
-  what earlier layers of the chain wrote, because a layer starts only after
-  every write of the previous one has its response.
+  what earlier layers of the chain wrote, because its input regions are read
+  only after every write of the previous layer has its response. Its
+  descriptor, row pointer tables, masks and weights do not depend on earlier
+  layers and can be read while the previous layer still runs (see errors of
+  the next layer).
 * Descriptors, weights, masks and tables must not change while the chain
   runs.
 * Register reads during a layer return live values.
