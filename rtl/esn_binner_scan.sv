@@ -1,8 +1,9 @@
 // Bitmaps and their scan. Each bitmap is a 128-row RAM of 256 one-bit slices (polarity 0 in bits
 // [127:0], polarity 1 above), so an event sets its bit with no read. A closed bitmap is read one
-// row per cycle into a two-row buffer, and each row is cleared in the cycle after its read. The
-// group's row encoder codes the rows with channel c at bit 128 * c, and its writer appends packets
-// and the directory to the timestep's region in contexts of 32 rows. Both bitmaps are swept to
+// row per cycle into a two-row buffer, and each row is cleared in the cycle after its read. A
+// two-channel instance of the group's row encoder codes the rows with channel c at bit 128 * c,
+// and the group's writer appends packets and the directory to the timestep's region in contexts
+// of 32 rows. Both bitmaps are swept to
 // zero together, one row per cycle, after reset, on enable and after a flush.
 module esn_binner_scan
   import esn_pkg::*;
@@ -41,10 +42,9 @@ module esn_binner_scan
 
   localparam int unsigned NumRows = MaxMapSize;
   localparam int unsigned RowAddrWidth = $clog2(NumRows);
-  localparam int unsigned NumChannels = 16;
-  localparam int unsigned EncoderBits = NumChannels * MaxMapSize;
+  localparam int unsigned NumChannels = 2;
+  localparam int unsigned PacketChannels = 16;
   localparam int unsigned ChunkBits = 64;
-  localparam int unsigned EncoderChunks = EncoderBits / ChunkBits;
   localparam int unsigned RowChunks = BinRowBits / ChunkBits;
   localparam int unsigned BeatDepth = 16;
   localparam int unsigned ContextRows = MaxTileRows;
@@ -358,18 +358,21 @@ module esn_binner_scan
   logic beat_pop;
   logic record_valid;
   logic [NumChannels-1:0][7:0] counts;
+  logic [PacketChannels-1:0][7:0] packet_counts;
   logic [PacketLenWidth-1:0] data_beats;
   logic record_pop;
 
-  esn_gap_row_encoder u_row_encoder (
+  esn_gap_row_encoder #(
+      .NumChannels(NumChannels)
+  ) u_row_encoder (
       .clk_i                        (clk_i),
       .rst_ni                       (rst_ni),
       .core_all_clear_i             (core_bin_clear_i),
       .code_width_i                 (regs_all_cfg_i.code_width),
       .stride_log2_i                (RowStrideLog2),
       .bitmap_encoder_valid_i       (buffer_valid),
-      .bitmap_encoder_bits_i        (EncoderBits'(head.bits)),
-      .bitmap_encoder_chunks_i      (EncoderChunks'(head.chunks)),
+      .bitmap_encoder_bits_i        (head.bits),
+      .bitmap_encoder_chunks_i      (head.chunks),
       .encoder_bitmap_release_o     (row_release),
       .encoder_writer_beat_count_o  (beat_count),
       .encoder_writer_beat_o        (beat),
@@ -380,6 +383,9 @@ module esn_binner_scan
       .writer_encoder_record_pop_i  (record_pop),
       .encoder_idle_o               (encoder_idle)
   );
+
+  // Channels 2 to 15 of the packet header count zero
+  assign packet_counts = $bits(packet_counts)'(counts);
 
   esn_gap_writer u_writer (
       .clk_i(clk_i),
@@ -399,7 +405,7 @@ module esn_binner_scan
       .encoder_writer_beat_i(beat),
       .writer_encoder_beat_pop_o(beat_pop),
       .encoder_writer_record_valid_i(record_valid),
-      .encoder_writer_counts_i(counts),
+      .encoder_writer_counts_i(packet_counts),
       .encoder_writer_data_beats_i(data_beats),
       .writer_encoder_record_pop_o(record_pop),
       .writer_dma_req_valid_o(scan_dma_req_valid_o),

@@ -1,11 +1,11 @@
-// Gap coder for one row bitmap of up to 16 channels (channel c at bit c * stride, stride 32, 64
-// or 128). The spike finder hands over up to eight gaps per step, each becoming an EXT run plus a
+// Gap coder for one row bitmap of up to NumChannels channels (channel c at bit c * stride, stride
+// 32, 64 or 128). The spike finder hands over up to eight gaps per step, each becoming an EXT run plus a
 // residual. Codewords are packed into 128-bit beats, which wait in a FIFO with a per-row record
 // of counts and beat total for the writer.
 module esn_gap_row_encoder
   import esn_pkg::*;
 #(
-    localparam int unsigned NumChannels = 16,
+    parameter  int unsigned NumChannels = 16,
     localparam int unsigned BitmapBits  = NumChannels * MaxMapSize,
     localparam int unsigned ChunkBits   = 64,
     localparam int unsigned NumChunks   = BitmapBits / ChunkBits,

@@ -40,6 +40,7 @@ module esn_gap_spike_finder
 
   localparam int unsigned ChunkIndexWidth = $clog2(NumChunks);
   localparam int unsigned ChunkPosWidth = $clog2(ChunkBits);
+  localparam int unsigned PositionWidth = ChunkIndexWidth + ChunkPosWidth;
   localparam int unsigned BytesPerChunk = ChunkBits / 8;
   localparam int unsigned StepWidth = $clog2(ChunkBits / Slots);
   localparam int unsigned GapWidth = CoordWidth;
@@ -265,7 +266,7 @@ module esn_gap_spike_finder
     if (rank_valid_q) begin
       place_row_end_q <= rank_row_end_q;
       for (int slot = 0; slot < Slots; slot++) begin
-        logic [ChunkIndexWidth+ChunkPosWidth-1:0] position;
+        logic [PositionWidth-1:0] position;
         position = {
           rank_index_q,
           rank_slot_q[slot].byte_index,
@@ -275,7 +276,7 @@ module esn_gap_spike_finder
         };
         place_slot_q[slot].valid <= rank_slot_q[slot].valid;
         place_slot_q[slot].channel <= ChannelIndexWidth'(position >> stride_log2_i);
-        place_slot_q[slot].col <= coord_t'(position & ((11'(1) << stride_log2_i) - 1'b1));
+        place_slot_q[slot].col <= coord_t'(position & ((PositionWidth'(1) << stride_log2_i) - 1'b1));
       end
     end
   end
