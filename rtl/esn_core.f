@@ -35,6 +35,7 @@ rtl/esn_accum_lanes.sv
 rtl/esn_accum.sv
 rtl/esn_spu.sv
 rtl/esn_commit.sv
+rtl/esn_membrane_writer.sv
 rtl/esn_neuron.sv
 rtl/esn_gap_spike_finder.sv
 rtl/esn_gap_row_encoder.sv

@@ -53,8 +53,8 @@ module esn_neuron
   localparam int unsigned CountBeats = NumLanes * CountWidth / BeatWidth;
   localparam int unsigned Stages = 4;
   localparam int unsigned SpikeDepth = 8;
-  localparam int unsigned MembraneDepth = 8;
-  localparam int unsigned MaxRunEntries = MaxBurstBeats / MembraneBeats;
+  localparam int unsigned MembraneDepth = 32;
+  localparam int unsigned MembraneMinRun = MaxBurstBeats / MembraneBeats;
   localparam int unsigned SpikePtrWidth = $clog2(SpikeDepth);
   localparam int unsigned MembranePtrWidth = $clog2(MembraneDepth);
   localparam int unsigned CountFieldWidth = 4;
@@ -87,12 +87,6 @@ module esn_neuron
     logic [CoordWidth-1:0] row_first;
     logic [TileRowWidth:0] rows;
   } spike_entry_t;
-
-  typedef struct packed {
-    addr_t addr;
-    logic run_end;
-    logic [MembraneBits-1:0] data;
-  } membrane_entry_t;
 
   typedef enum logic [1:0] {
     WriteIdle,
@@ -398,123 +392,44 @@ module esn_neuron
   assign neuron_encoder_rows_o = spike_head.rows;
 
   // Final membranes, consecutive ordinals coalesced
-  membrane_entry_t membrane_fifo_q[MembraneDepth];
-  logic [MembranePtrWidth-1:0] membrane_write_q;
-  logic [MembranePtrWidth-1:0] membrane_read_q;
   logic membrane_push;
   logic membrane_pop;
-  membrane_entry_t membrane_head;
-  write_state_e membrane_state_q;
-  logic [MembranePtrWidth:0] run_entries;
-  logic run_ready;
-  logic [MembranePtrWidth:0] run_entries_q;
-  logic [$clog2(MaxBurstBeats+1)-1:0] membrane_beats_left_q;
-  logic membrane_half_q;
+  logic membrane_writer_idle;
 
   assign membrane_push = fire_valid && fire_tag.write_membrane;
-  assign membrane_head = membrane_fifo_q[membrane_read_q];
-
-  // A run ends at the last row of a context or after a full burst
-  always_comb begin
-    run_entries = '0;
-    run_ready   = 1'b0;
-    for (int index = MaxRunEntries - 1; index >= 0; index--) begin
-      logic [MembranePtrWidth-1:0] slot;
-      slot = membrane_read_q + MembranePtrWidth'(index);
-      if (32'(index) < 32'(membrane_count_q) && membrane_fifo_q[slot].run_end) begin
-        run_entries = (MembranePtrWidth + 1)'(index + 1);
-        run_ready   = 1'b1;
-      end
-    end
-    if (!run_ready && 32'(membrane_count_q) >= MaxRunEntries) begin
-      run_entries = (MembranePtrWidth + 1)'(MaxRunEntries);
-      run_ready   = 1'b1;
-    end
-  end
-
-  assign membrane_pop = neuron_dma_membrane_data_valid_o && dma_neuron_membrane_data_ready_i &&
-      membrane_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      membrane_write_q <= '0;
-      membrane_read_q <= '0;
       membrane_count_q <= '0;
-      membrane_state_q <= WriteIdle;
-      membrane_half_q <= 1'b0;
-      membrane_beats_left_q <= '0;
-      run_entries_q <= '0;
     end else if (core_all_clear_i) begin
-      membrane_write_q <= '0;
-      membrane_read_q <= '0;
       membrane_count_q <= '0;
-      membrane_state_q <= WriteIdle;
-      membrane_half_q <= 1'b0;
-      membrane_beats_left_q <= '0;
-      run_entries_q <= '0;
     end else begin
-      if (membrane_push) begin
-        membrane_write_q <= membrane_write_q + 1'b1;
-      end
-      if (membrane_pop) begin
-        membrane_read_q <= membrane_read_q + 1'b1;
-      end
       membrane_count_q <= membrane_count_q + (MembranePtrWidth + 1)'(membrane_push) -
           (MembranePtrWidth + 1)'(membrane_pop);
-      unique case (membrane_state_q)
-        WriteIdle: begin
-          if (run_ready) begin
-            membrane_state_q <= WriteRequest;
-            run_entries_q <= run_entries;
-          end
-        end
-        WriteRequest: begin
-          if (dma_neuron_membrane_req_ready_i) begin
-            membrane_state_q <= WriteData;
-            membrane_half_q <= 1'b0;
-            membrane_beats_left_q <= $bits(membrane_beats_left_q)'({run_entries_q, 1'b0});
-          end
-        end
-        WriteData: begin
-          if (dma_neuron_membrane_data_ready_i) begin
-            membrane_half_q <= !membrane_half_q;
-            membrane_beats_left_q <= membrane_beats_left_q - 1'b1;
-            if (membrane_beats_left_q == 1) begin
-              membrane_state_q <= WriteIdle;
-            end
-          end
-        end
-        default: membrane_state_q <= WriteIdle;
-      endcase
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (membrane_push) begin
-      membrane_fifo_q[membrane_write_q] <= '{
-          addr: fire_addr_q,
-          run_end: fire_tag.ctx_last,
-          data: fire_value_q
-      };
-    end
-  end
-
-  assign neuron_dma_membrane_req_valid_o = (membrane_state_q == WriteRequest);
-  assign neuron_dma_membrane_req_o = '{
-          addr: membrane_head.addr,
-          beats: DmaLenWidth'({run_entries_q, 1'b0})
-      };
-  assign neuron_dma_membrane_data_valid_o = (membrane_state_q == WriteData);
-  assign neuron_dma_membrane_data_o = '{
-          data:
-          membrane_half_q
-          ?
-          membrane_head.data[MembraneBits-1:BeatWidth]
-          :
-          membrane_head.data[BeatWidth-1:0],
-          strb: '1,
-          last: (membrane_beats_left_q == 1)
-      };
+  esn_membrane_writer #(
+      .Depth (MembraneDepth),
+      .MinRun(MembraneMinRun)
+  ) u_membrane_writer (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .core_all_clear_i       (core_all_clear_i),
+      .neuron_writer_push_i   (membrane_push),
+      .neuron_writer_addr_i   (fire_addr_q),
+      .neuron_writer_run_end_i(fire_tag.ctx_last),
+      .neuron_writer_data_i   (fire_value_q),
+      .neuron_writer_count_i  (membrane_count_q),
+      .writer_neuron_pop_o    (membrane_pop),
+      .writer_neuron_idle_o   (membrane_writer_idle),
+      .writer_dma_req_valid_o (neuron_dma_membrane_req_valid_o),
+      .dma_writer_req_ready_i (dma_neuron_membrane_req_ready_i),
+      .writer_dma_req_o       (neuron_dma_membrane_req_o),
+      .writer_dma_data_valid_o(neuron_dma_membrane_data_valid_o),
+      .dma_writer_data_ready_i(dma_neuron_membrane_data_ready_i),
+      .writer_dma_data_o      (neuron_dma_membrane_data_o)
+  );
 
   // Class counts per lane over the pass
   logic [NumLanes-1:0][CountWidth-1:0] count_q;
@@ -590,6 +505,6 @@ module esn_neuron
       };
 
   assign neuron_idle_o = (stage_valid_q == '0) && (spike_count == '0) &&
-      (membrane_count_q == '0) && (membrane_state_q == WriteIdle) && !count_busy;
+      (membrane_count_q == '0) && membrane_writer_idle && !count_busy;
 
 endmodule

@@ -9,6 +9,8 @@ module tb_neuron;
   localparam int unsigned Seed = 32'h5EED_0001;
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned NumRuns = 40;
+  // A membrane run covers at most the writer's 32 queued entries of two beats
+  localparam int unsigned MaxMembraneBeats = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -337,7 +339,8 @@ module tb_neuron;
         data_ready[client] <= ($urandom_range(99, 0) < ready_percent);
       end
       if (rst_n && req_valid[client] && req_ready[client]) begin
-        if (req[client].beats == 0 || req[client].beats > MaxBurstBeats) begin
+        if (req[client].beats == 0 ||
+            req[client].beats > (client == 0 ? MaxMembraneBeats : MaxBurstBeats)) begin
           fail($sformatf("client %0d request of %0d beats", client, req[client].beats));
         end
         if (client == 0 && req[client].beats[0]) fail("odd membrane request");
