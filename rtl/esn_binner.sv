@@ -5,49 +5,54 @@
 module esn_binner
   import esn_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Address-event stream
-    input  logic       [            63:0] s_axis_aer_tdata_i,
-    input  logic                          s_axis_aer_tvalid_i,
-    output logic                          s_axis_aer_tready_o,
+    input  logic          [            63:0] s_axis_aer_tdata_i,
+    input  logic                             s_axis_aer_tvalid_i,
+    output logic                             s_axis_aer_tready_o,
     // Class-count stream
-    output logic       [            31:0] m_axis_cls_tdata_o,
-    output logic                          m_axis_cls_tlast_o,
-    output logic                          m_axis_cls_tvalid_o,
-    input  logic                          m_axis_cls_tready_i,
+    output logic          [            31:0] m_axis_cls_tdata_o,
+    output logic                             m_axis_cls_tlast_o,
+    output logic                             m_axis_cls_tvalid_o,
+    input  logic                             m_axis_cls_tready_i,
     // Registers and chain starts
-    input  logic                          regs_bin_write_i,
-    input  logic       [             3:0] regs_bin_index_i,
-    input  logic       [            31:0] regs_bin_wdata_i,
-    output logic       [            31:0] bin_regs_rdata_o,
-    output logic                          bin_regs_class_o,
-    output logic                          bin_regs_start_valid_o,
-    output addr_t                         bin_regs_chain_base_o,
-    input  logic                          regs_bin_start_ready_i,
+    input  logic                             regs_bin_write_i,
+    input  logic          [             4:0] regs_bin_index_i,
+    input  logic          [            31:0] regs_bin_wdata_i,
+    output logic          [            31:0] bin_regs_rdata_o,
+    output logic                             bin_regs_class_o,
+    output logic                             bin_regs_start_valid_o,
+    output addr_t                            bin_regs_chain_base_o,
+    input  logic                             regs_bin_start_ready_i,
+    // Chain results
+    output logic                             bin_regs_result_o,
+    input  logic                             regs_bin_chain_start_i,
+    input  logic                             regs_bin_chain_end_i,
+    input  chain_result_t                    regs_bin_result_i,
     // Chain events
-    input  logic                          seq_bin_first_layer_done_i,
-    input  logic                          seq_bin_stop_i,
-    input  logic                          seq_bin_flushing_i,
-    input  logic                          core_bin_clear_i,
-    input  logic                          seq_bin_class_start_i,
-    input  addr_t                         seq_bin_class_base_i,
-    input  logic       [ChannelWidth-1:0] seq_bin_class_channels_i,
-    output logic                          bin_seq_class_done_o,
-    output logic                          bin_seq_class_held_o,
+    input  logic                             seq_bin_first_layer_done_i,
+    input  logic                             seq_bin_stop_i,
+    input  logic                             seq_bin_flushing_i,
+    input  logic                             core_bin_clear_i,
+    input  logic                             seq_bin_class_start_i,
+    input  addr_t                            seq_bin_class_base_i,
+    input  logic          [ChannelWidth-1:0] seq_bin_class_channels_i,
+    output logic                             bin_seq_class_done_o,
+    output logic                             bin_seq_class_held_o,
     // DMA clients
-    output logic                          bin_dma_write_req_valid_o,
-    input  logic                          dma_bin_write_req_ready_i,
-    output dma_req_t                      bin_dma_write_req_o,
-    output logic                          bin_dma_write_data_valid_o,
-    input  logic                          dma_bin_write_data_ready_i,
-    output dma_wdata_t                    bin_dma_write_data_o,
-    input  logic                          dma_bin_write_done_i,
-    output logic                          bin_dma_read_req_valid_o,
-    input  logic                          dma_bin_read_req_ready_i,
-    output dma_req_t                      bin_dma_read_req_o,
-    input  logic                          dma_bin_read_valid_i,
-    input  beat_t                         dma_bin_read_data_i
+    output logic                             bin_dma_write_req_valid_o,
+    input  logic                             dma_bin_write_req_ready_i,
+    output dma_req_t                         bin_dma_write_req_o,
+    output logic                             bin_dma_write_data_valid_o,
+    input  logic                             dma_bin_write_data_ready_i,
+    output dma_wdata_t                       bin_dma_write_data_o,
+    input  logic                             dma_bin_write_done_i,
+    output logic                             bin_dma_read_req_valid_o,
+    input  logic                             dma_bin_read_req_ready_i,
+    output dma_req_t                         bin_dma_read_req_o,
+    input  logic                             dma_bin_read_valid_i,
+    input  beat_t                            dma_bin_read_data_i
 );
 
   bin_cfg_t regs_all_cfg;
@@ -77,14 +82,17 @@ module esn_binner
   logic intake_regs_held;
   bin_window_t intake_regs_window_tag;
   logic sets_regs_start;
+  logic sets_results_start_set;
+  logic [31:0] settings_rdata;
+  logic [31:0] results_rdata;
 
   esn_binner_regs u_regs (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
-      .regs_bin_write_i        (regs_bin_write_i),
-      .regs_bin_index_i        (regs_bin_index_i),
+      .regs_bin_write_i        (regs_bin_write_i && !regs_bin_index_i[4]),
+      .regs_bin_index_i        (regs_bin_index_i[3:0]),
       .regs_bin_wdata_i        (regs_bin_wdata_i),
-      .bin_regs_rdata_o        (bin_regs_rdata_o),
+      .bin_regs_rdata_o        (settings_rdata),
       .regs_all_cfg_o          (regs_all_cfg),
       .regs_all_enable_o       (regs_all_enable),
       .regs_all_enable_rise_o  (regs_all_enable_rise),
@@ -175,7 +183,8 @@ module esn_binner
       .regs_bin_start_ready_i    (regs_bin_start_ready_i),
       .seq_bin_first_layer_done_i(seq_bin_first_layer_done_i),
       .seq_bin_stop_i            (seq_bin_stop_i),
-      .sets_regs_start_o         (sets_regs_start)
+      .sets_regs_start_o         (sets_regs_start),
+      .sets_results_start_set_o  (sets_results_start_set)
   );
 
   esn_binner_class u_class (
@@ -198,6 +207,22 @@ module esn_binner
       .m_axis_cls_tready_i       (m_axis_cls_tready_i)
   );
 
+  esn_binner_results u_results (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .regs_results_write_i    (regs_bin_write_i && regs_bin_index_i[4]),
+      .regs_results_index_i    (regs_bin_index_i[3:0]),
+      .results_regs_rdata_o    (results_rdata),
+      .regs_bin_chain_start_i  (regs_bin_chain_start_i),
+      .regs_bin_start_ready_i  (regs_bin_start_ready_i),
+      .sets_results_start_set_i(sets_results_start_set),
+      .regs_bin_chain_end_i    (regs_bin_chain_end_i),
+      .regs_bin_result_i       (regs_bin_result_i),
+      .class_results_done_i    (bin_seq_class_done_o),
+      .bin_regs_result_o       (bin_regs_result_o)
+  );
+
+  assign bin_regs_rdata_o = regs_bin_index_i[4] ? results_rdata : settings_rdata;
   assign bin_regs_class_o = bin_seq_class_done_o;
   assign bin_seq_class_held_o = m_axis_cls_tvalid_o;
 

@@ -18,7 +18,8 @@ module esn_binner_sets
     input  logic           regs_bin_start_ready_i,
     input  logic           seq_bin_first_layer_done_i,
     input  logic           seq_bin_stop_i,
-    output logic           sets_regs_start_o
+    output logic           sets_regs_start_o,
+    output logic           sets_results_start_set_o
 );
 
   logic [1:0] full_q;
@@ -83,5 +84,6 @@ module esn_binner_sets
   assign bin_regs_start_valid_o = pending_q[next_q];
   assign bin_regs_chain_base_o = regs_all_cfg_i.chain_base[next_q];
   assign sets_regs_start_o = regs_bin_start_ready_i;
+  assign sets_results_start_set_o = next_q;
 
 endmodule

@@ -349,6 +349,19 @@ package esn_pkg;
   localparam int unsigned BinTimestepWidth = 5;
   localparam int unsigned BinRowBits = 2 * MaxMapSize;
   localparam int unsigned BinRegWords = 16;
+  localparam int unsigned SensorRegWords = 2 * BinRegWords;
+
+  // Registers of a chain as they stand at its end, for the sensor top's result copy
+  typedef struct packed {
+    err_code_e err_code;
+    addr_t err_addr;
+    logic stream_err;
+    logic [31:0] layers_done;
+    logic [31:0] malformed_rows;
+    logic [63:0] cycles;
+    logic [63:0] events;
+    logic [63:0] adds;
+  } chain_result_t;
 
   // Binner settings, written only while the binner is disabled
   typedef struct packed {

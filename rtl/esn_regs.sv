@@ -3,48 +3,53 @@
 // second, and writes take effect in the pready cycle. The 64-bit counters
 // are kept as two words with a registered carry, and reading a LO word
 // latches the matching HI word. With HasBinner the window at 0x100 to
-// 0x13F is passed to the binner, which decodes its own words, and the
-// binner may start a chain in any idle cycle without an APB START.
+// 0x17F is passed to the binner, which decodes its own words, the binner
+// may start a chain in any idle cycle without an APB START, and every chain
+// end hands the final register values to the binner's result copy.
 module esn_regs
   import esn_pkg::*;
 #(
     parameter bit HasBinner = 1'b0
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         apb_psel_i,
-    input  logic                         apb_penable_i,
-    input  logic                         apb_pwrite_i,
-    input  logic      [       11:0]      apb_paddr_i,
-    input  logic      [       31:0]      apb_pwdata_i,
-    input  logic      [        3:0]      apb_pstrb_i,
-    output logic                         apb_pready_o,
-    output logic      [       31:0]      apb_prdata_o,
-    output logic                         apb_pslverr_o,
-    output logic                         irq_o,
-    output logic                         regs_seq_start_o,
-    output logic                         regs_seq_abort_o,
-    output addr_t                        regs_seq_chain_base_o,
-    input  logic                         seq_regs_busy_i,
-    input  logic                         seq_regs_flushing_i,
-    input  logic                         seq_regs_done_i,
-    input  logic                         seq_regs_error_i,
-    input  err_code_e                    seq_regs_error_code_i,
-    input  addr_t                        seq_regs_error_addr_i,
-    input  logic                         seq_regs_layer_done_i,
-    input  logic                         sbuf_regs_malformed_row_i,
-    input  logic      [NumSpus-1:0]      spu_regs_stream_error_i,
-    input  logic      [NumSpus-1:0][1:0] spu_regs_events_i,
-    input  logic      [NumSpus-1:0][6:0] spu_regs_adds_i,
-    input  logic      [NumSpus-1:0]      spu_regs_busy_i,
-    output logic                         regs_bin_write_o,
-    output logic      [        3:0]      regs_bin_index_o,
-    output logic      [       31:0]      regs_bin_wdata_o,
-    input  logic      [       31:0]      bin_regs_rdata_i,
-    input  logic                         bin_regs_class_i,
-    input  logic                         bin_regs_start_valid_i,
-    input  addr_t                        bin_regs_chain_base_i,
-    output logic                         regs_bin_start_ready_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             apb_psel_i,
+    input  logic                             apb_penable_i,
+    input  logic                             apb_pwrite_i,
+    input  logic          [       11:0]      apb_paddr_i,
+    input  logic          [       31:0]      apb_pwdata_i,
+    input  logic          [        3:0]      apb_pstrb_i,
+    output logic                             apb_pready_o,
+    output logic          [       31:0]      apb_prdata_o,
+    output logic                             apb_pslverr_o,
+    output logic                             irq_o,
+    output logic                             regs_seq_start_o,
+    output logic                             regs_seq_abort_o,
+    output addr_t                            regs_seq_chain_base_o,
+    input  logic                             seq_regs_busy_i,
+    input  logic                             seq_regs_flushing_i,
+    input  logic                             seq_regs_done_i,
+    input  logic                             seq_regs_error_i,
+    input  err_code_e                        seq_regs_error_code_i,
+    input  addr_t                            seq_regs_error_addr_i,
+    input  logic                             seq_regs_layer_done_i,
+    input  logic                             sbuf_regs_malformed_row_i,
+    input  logic          [NumSpus-1:0]      spu_regs_stream_error_i,
+    input  logic          [NumSpus-1:0][1:0] spu_regs_events_i,
+    input  logic          [NumSpus-1:0][6:0] spu_regs_adds_i,
+    input  logic          [NumSpus-1:0]      spu_regs_busy_i,
+    output logic                             regs_bin_write_o,
+    output logic          [        4:0]      regs_bin_index_o,
+    output logic          [       31:0]      regs_bin_wdata_o,
+    input  logic          [       31:0]      bin_regs_rdata_i,
+    input  logic                             bin_regs_class_i,
+    input  logic                             bin_regs_start_valid_i,
+    input  addr_t                            bin_regs_chain_base_i,
+    output logic                             regs_bin_start_ready_o,
+    input  logic                             bin_regs_result_i,
+    output logic                             regs_bin_chain_start_o,
+    output logic                             regs_bin_chain_end_o,
+    output chain_result_t                    regs_bin_result_o
 );
 
   // Word offsets
@@ -67,13 +72,15 @@ module esn_regs
   localparam logic [9:0] RegSpuBusyFirst = 10'h018;
   localparam logic [9:0] RegBinnerFirst = 10'h040;
 
-  localparam int unsigned IrqBits = 5;
+  localparam int unsigned IrqBits = 7;
   localparam int unsigned IrqDone = 0;
   localparam int unsigned IrqError = 1;
   localparam int unsigned IrqAborted = 2;
   localparam int unsigned IrqStream = 3;
   localparam int unsigned IrqClass = 4;
-  localparam logic [IrqBits-1:0] IrqImplemented = HasBinner ? 5'h1F : 5'h0F;
+  localparam int unsigned IrqResult = 5;
+  localparam int unsigned IrqOverrun = 6;
+  localparam logic [IrqBits-1:0] IrqImplemented = HasBinner ? 7'h7F : 7'h0F;
 
   // Counters that are 64 bits wide: cycles, events, adds
   localparam int unsigned NumWideCounters = 3;
@@ -183,6 +190,9 @@ module esn_regs
     if (write_fire && (word == RegIrqStatus)) begin
       irq_clear = apb_pwdata_i[IrqBits-1:0];
     end
+    // A result that meets its own acknowledgement is not an overrun
+    irq_set[IrqResult] = bin_regs_result_i;
+    irq_set[IrqOverrun] = bin_regs_result_i && irq_status_q[IrqResult] && !irq_clear[IrqResult];
     irq_status_d = ((irq_status_q & ~irq_clear) | irq_set) & IrqImplemented;
   end
 
@@ -319,9 +329,36 @@ module esn_regs
   end
 
   // Binner window, decoded by the binner itself
-  assign binner_window = HasBinner && (word[9:4] == RegBinnerFirst[9:4]);
+  assign binner_window = HasBinner && (word[9:5] == RegBinnerFirst[9:5]);
   assign regs_bin_write_o = write_fire && binner_window;
-  assign regs_bin_index_o = word[3:0];
+  assign regs_bin_index_o = word[4:0];
+
+  // Chain end values for the result copy. They are the values the registers take at the end of
+  // this cycle. The event and add steps of the end cycle are not included, because every SPU has
+  // finished or been cleared at least two cycles before a chain ends.
+  logic [NumWideCounters-1:0][32:0] final_lo;
+  logic [NumWideCounters-1:0][31:0] final_hi;
+
+  for (genvar c = 0; c < NumWideCounters; c++) begin : gen_final
+    logic [31:0] hi_carried;
+    assign final_lo[c] = {1'b0, wide_lo_q[c]} + 33'(wide_step_s1_q[c]) +
+        33'((c == CounterCycles) && seq_regs_busy_i);
+    assign hi_carried = wide_hi_q[c] + (wide_carry_q[c] ? 32'd2 : 32'd1);
+    assign final_hi[c] = final_lo[c][32] ? hi_carried : wide_hi_now[c];
+  end
+
+  assign regs_bin_chain_start_o = chain_start;
+  assign regs_bin_chain_end_o = seq_regs_done_i || seq_regs_error_i;
+  assign regs_bin_result_o = '{
+          err_code: seq_regs_error_i ? seq_regs_error_code_i : err_code_q,
+          err_addr: seq_regs_error_i ? seq_regs_error_addr_i : err_addr_q,
+          stream_err: stream_err_q || stream_event,
+          layers_done: layers_done_q + 32'(seq_regs_layer_done_i),
+          malformed_rows: malformed_rows_q + 32'(sbuf_regs_malformed_row_i),
+          cycles: {final_hi[CounterCycles], final_lo[CounterCycles][31:0]},
+          events: {final_hi[CounterEvents], final_lo[CounterEvents][31:0]},
+          adds: {final_hi[CounterAdds], final_lo[CounterAdds][31:0]}
+      };
   assign regs_bin_wdata_o = apb_pwdata_i;
 
   // Read mux

@@ -59,13 +59,17 @@ module esn_sensor
   logic rst_sync_n;
 
   logic regs_bin_write;
-  logic [3:0] regs_bin_index;
+  logic [4:0] regs_bin_index;
   logic [31:0] regs_bin_wdata;
   logic [31:0] bin_regs_rdata;
   logic bin_regs_class;
   logic bin_regs_start_valid;
   addr_t bin_regs_chain_base;
   logic regs_bin_start_ready;
+  logic bin_regs_result;
+  logic regs_bin_chain_start;
+  logic regs_bin_chain_end;
+  chain_result_t regs_bin_result;
   logic seq_bin_first_layer_done;
   logic seq_bin_stop;
   logic seq_bin_flushing;
@@ -146,6 +150,10 @@ module esn_sensor
       .bin_regs_start_valid_i(bin_regs_start_valid),
       .bin_regs_chain_base_i(bin_regs_chain_base),
       .regs_bin_start_ready_o(regs_bin_start_ready),
+      .bin_regs_result_i(bin_regs_result),
+      .regs_bin_chain_start_o(regs_bin_chain_start),
+      .regs_bin_chain_end_o(regs_bin_chain_end),
+      .regs_bin_result_o(regs_bin_result),
       .seq_bin_first_layer_done_o(seq_bin_first_layer_done),
       .seq_bin_stop_o(seq_bin_stop),
       .seq_bin_flushing_o(seq_bin_flushing),
@@ -187,6 +195,10 @@ module esn_sensor
       .bin_regs_start_valid_o(bin_regs_start_valid),
       .bin_regs_chain_base_o(bin_regs_chain_base),
       .regs_bin_start_ready_i(regs_bin_start_ready),
+      .bin_regs_result_o(bin_regs_result),
+      .regs_bin_chain_start_i(regs_bin_chain_start),
+      .regs_bin_chain_end_i(regs_bin_chain_end),
+      .regs_bin_result_i(regs_bin_result),
       .seq_bin_first_layer_done_i(seq_bin_first_layer_done),
       .seq_bin_stop_i(seq_bin_stop),
       .seq_bin_flushing_i(seq_bin_flushing),

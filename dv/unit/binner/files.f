@@ -8,6 +8,7 @@ rtl/esn_binner_intake.sv
 rtl/esn_binner_scan.sv
 rtl/esn_binner_sets.sv
 rtl/esn_binner_class.sv
+rtl/esn_binner_results.sv
 rtl/esn_binner.sv
 rtl/checkers/esn_ram_1r1w_chk.sv
 rtl/checkers/esn_fifo_chk.sv

@@ -1,5 +1,6 @@
-// Binner unit testbench: random event streams against a behavioural window reference, with the
-// regions decoded back from a DMA write sink
+// Binner unit testbench: random event streams with enable toggles and flushes against a behavioural
+// window reference, regions decoded back from a DMA write sink, class frames read back from a count
+// memory under stream backpressure, and the chain result copy against its own reference
 module tb_binner;
   import esn_pkg::*;
 
@@ -8,11 +9,24 @@ module tb_binner;
   localparam int unsigned Timesteps = 3;
   localparam int unsigned CodeWidth = 4;
   localparam int unsigned WindowLength = 50;
-  localparam int unsigned Inferences = 6;
+  localparam int unsigned Phases = 8;
+  localparam int unsigned PhaseWindows = 10;
   localparam logic [31:0] Set0Base = 32'h0001_0000;
   localparam logic [31:0] Set1Base = 32'h0002_0000;
   localparam logic [31:0] TStride = 32'h0000_1000;
+  localparam logic [31:0] Chain0Base = 32'h0000_C000;
+  localparam logic [31:0] Chain1Base = 32'h0000_C100;
   localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned QuietCycles = 16;
+
+  // Register words
+  localparam int unsigned RegCtrl = 'h00;
+  localparam int unsigned RegStatus = 'h01;
+  localparam int unsigned RegEvents = 'h0A;
+  localparam int unsigned RegBackward = 'h0B;
+  localparam int unsigned RegRange = 'h0C;
+  localparam int unsigned RegResultFirst = 'h10;
+  localparam int unsigned RegResError = 'h1B;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -24,15 +38,22 @@ module tb_binner;
   logic [31:0] cls_tdata;
   logic cls_tlast;
   logic cls_tvalid;
+  logic cls_tready;
   logic regs_write;
-  logic [3:0] regs_index;
+  logic [4:0] regs_index;
   logic [31:0] regs_wdata;
   logic [31:0] regs_rdata;
-  logic regs_class;
+  logic class_done;
   logic start_valid;
   addr_t start_base;
   logic start_ready;
   logic first_layer_done;
+  logic stop;
+  logic flushing;
+  logic clear;
+  logic class_start;
+  addr_t class_base;
+  logic [ChannelWidth-1:0] class_channels;
   logic write_req_valid;
   logic write_req_ready;
   dma_req_t write_req;
@@ -41,7 +62,16 @@ module tb_binner;
   dma_wdata_t write_data;
   logic write_done;
   logic read_req_valid;
+  logic read_req_ready;
   dma_req_t read_req;
+  logic read_valid;
+  beat_t read_data;
+  logic result_pulse;
+  logic apb_start;
+  logic chain_start;
+  logic chain_end;
+  logic chain_end_drive;
+  chain_result_t chain_result;
 
   esn_bind u_bind ();
 
@@ -54,22 +84,26 @@ module tb_binner;
       .m_axis_cls_tdata_o        (cls_tdata),
       .m_axis_cls_tlast_o        (cls_tlast),
       .m_axis_cls_tvalid_o       (cls_tvalid),
-      .m_axis_cls_tready_i       (1'b1),
+      .m_axis_cls_tready_i       (cls_tready),
       .regs_bin_write_i          (regs_write),
       .regs_bin_index_i          (regs_index),
       .regs_bin_wdata_i          (regs_wdata),
       .bin_regs_rdata_o          (regs_rdata),
-      .bin_regs_class_o          (regs_class),
+      .bin_regs_class_o          (class_done),
       .bin_regs_start_valid_o    (start_valid),
       .bin_regs_chain_base_o     (start_base),
       .regs_bin_start_ready_i    (start_ready),
+      .bin_regs_result_o         (result_pulse),
+      .regs_bin_chain_start_i    (chain_start),
+      .regs_bin_chain_end_i      (chain_end),
+      .regs_bin_result_i         (chain_result),
       .seq_bin_first_layer_done_i(first_layer_done),
-      .seq_bin_stop_i            (1'b0),
-      .seq_bin_flushing_i        (1'b0),
-      .core_bin_clear_i          (1'b0),
-      .seq_bin_class_start_i     (1'b0),
-      .seq_bin_class_base_i      ('0),
-      .seq_bin_class_channels_i  ('0),
+      .seq_bin_stop_i            (stop),
+      .seq_bin_flushing_i        (flushing),
+      .core_bin_clear_i          (clear),
+      .seq_bin_class_start_i     (class_start),
+      .seq_bin_class_base_i      (class_base),
+      .seq_bin_class_channels_i  (class_channels),
       .bin_seq_class_done_o      (),
       .bin_seq_class_held_o      (),
       .bin_dma_write_req_valid_o (write_req_valid),
@@ -80,33 +114,41 @@ module tb_binner;
       .bin_dma_write_data_o      (write_data),
       .dma_bin_write_done_i      (write_done),
       .bin_dma_read_req_valid_o  (read_req_valid),
-      .dma_bin_read_req_ready_i  (1'b0),
+      .dma_bin_read_req_ready_i  (read_req_ready),
       .bin_dma_read_req_o        (read_req),
-      .dma_bin_read_valid_i      (1'b0),
-      .dma_bin_read_data_i       ('0)
+      .dma_bin_read_valid_i      (read_valid),
+      .dma_bin_read_data_i       (read_data)
   );
 
-  // Write sink: one request at a time, random data stalls, a response some cycles after the last beat
-  logic [127:0] memory[logic [27:0]];
-  logic [31:0] sink_addr;
-  int unsigned sink_left;
-  int unsigned done_delay[$];
   int unsigned errors = 0;
 
-  // Stall choices are drawn once a cycle, so that the design and its checker see the same ready
+  // Ready choices are drawn once a cycle, so that the design and its checker see the same ready
   logic req_stall;
   logic data_stall;
+  logic read_stall;
 
   always @(negedge clk_i) begin
     req_stall  <= ($urandom_range(3) == 0);
     data_stall <= ($urandom_range(4) == 0);
+    read_stall <= ($urandom_range(2) == 0);
+    cls_tready <= ($urandom_range(3) != 0);
   end
+
+  // Write sink: one request at a time, random data stalls, a response some cycles after the last
+  // beat. A clear ends the flush, so nothing of the stopped scan is still owed then.
+  logic [127:0] memory[logic [27:0]];
+  logic [31:0] sink_addr;
+  int unsigned sink_left;
+  int unsigned done_delay[$];
 
   assign write_req_ready  = (sink_left == 0) && !req_stall;
   assign write_data_ready = (sink_left != 0) && !data_stall;
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && clear) begin
+      sink_left <= 0;
+      done_delay.delete();
+    end else if (rst_ni) begin
       if (write_req_valid && write_req_ready) begin
         sink_addr <= write_req.addr;
         sink_left <= int'(write_req.beats);
@@ -141,7 +183,40 @@ module tb_binner;
     end
   end
 
-  // Reference: the bitmaps of every timestep of every inference, in window order
+  // Read server for the class counts: requests in order, beats with random gaps
+  logic [127:0] count_memory[logic [27:0]];
+  addr_t read_addr[$];
+  int unsigned read_beats[$];
+
+  assign read_req_ready = !read_stall;
+
+  always @(posedge clk_i) begin
+    read_valid <= 1'b0;
+    if (rst_ni && clear) begin
+      read_addr.delete();
+      read_beats.delete();
+    end else if (rst_ni) begin
+      if (read_req_valid && read_req_ready) begin
+        read_addr.push_back(read_req.addr);
+        read_beats.push_back(int'(read_req.beats));
+      end
+      if (read_addr.size() != 0 && $urandom_range(3) != 0) begin
+        read_valid <= 1'b1;
+        read_data <= count_memory.exists(
+            read_addr[0][31:4]
+        ) ? count_memory[read_addr[0][31:4]] : 'x;
+        read_addr[0]  = read_addr[0] + 16;
+        read_beats[0] = read_beats[0] - 1;
+        if (read_beats[0] == 0) begin
+          void'(read_addr.pop_front());
+          void'(read_beats.pop_front());
+        end
+      end
+    end
+  end
+
+  // Reference: the bitmaps of every timestep in window order, dropped from the front as chains
+  // start and all at once when the binner discards its windows
   typedef logic [1:0][Height-1:0][Width-1:0] frame_t;
   frame_t expected[$];
   logic ref_open = 1'b0;
@@ -149,6 +224,7 @@ module tb_binner;
   int unsigned ref_events = 0;
   int unsigned ref_backward = 0;
   int unsigned ref_range = 0;
+  int unsigned windows_opened = 0;
 
   function automatic void reference_word(logic [63:0] word);
     logic [31:0] ts;
@@ -160,6 +236,7 @@ module tb_binner;
       ref_open  = 1'b1;
       ref_start = ts;
       expected.push_back('0);
+      windows_opened++;
     end else begin
       if ((ts - ref_start) >= 32'h8000_0000) begin
         ref_backward++;
@@ -168,6 +245,7 @@ module tb_binner;
       while ((ts - ref_start) >= WindowLength) begin
         ref_start += WindowLength;
         expected.push_back('0);
+        windows_opened++;
       end
     end
     if (word[63]) return;
@@ -257,11 +335,13 @@ module tb_binner;
     return fails;
   endfunction
 
-  // Register access
+  // Register access, shared by the stimulus and the result checks
+  semaphore bus = new(1);
+
   task automatic write_reg(int unsigned index, logic [31:0] data);
     @(negedge clk_i);
     regs_write = 1'b1;
-    regs_index = 4'(index);
+    regs_index = 5'(index);
     regs_wdata = data;
     @(negedge clk_i);
     regs_write = 1'b0;
@@ -269,68 +349,335 @@ module tb_binner;
 
   task automatic read_reg(int unsigned index, output logic [31:0] data);
     @(negedge clk_i);
-    regs_index = 4'(index);
+    regs_index = 5'(index);
     #0.1 data = regs_rdata;
   endtask
 
-  // Chain side: take each start after a while, check the set's regions, release after a while
-  int unsigned inference = 0;
-  int unsigned release_countdown = 0;
+  // Chain side. A chain starts from a binner request or from software, releases its set with the
+  // first layer, may send a class frame, and ends with that frame, from the result thread or
+  // through a flush. No start is taken while a flush runs, as BUSY is then high.
+  typedef enum logic [1:0] {
+    ChainIdle,
+    ChainRun,
+    ChainClass,
+    ChainEnding
+  } chain_state_e;
+
+  chain_state_e chain_state = ChainIdle;
+  logic next_set = 1'b0;
+  logic apb_start_request = 1'b0;
+  int unsigned countdown = 0;
+  int unsigned starts = 0;
+  int unsigned apb_starts = 0;
+  int unsigned class_frames = 0;
+  int unsigned class_frames_done = 0;
+  logic [31:0] class_expected[$];
+
+  // Like the register file, a software start takes the cycle and the binner's request waits
+  logic start_willing;
+
+  always @(negedge clk_i) start_willing <= ($urandom_range(7) == 0);
+
+  assign start_ready = start_willing && start_valid && (chain_state == ChainIdle) && !apb_start &&
+      !flushing && !clear;
+  assign chain_start = start_ready || apb_start;
+  assign chain_end = chain_end_drive || ((chain_state == ChainClass) && class_done);
 
   always @(posedge clk_i) begin
     first_layer_done <= 1'b0;
-    start_ready <= 1'b0;
+    apb_start <= 1'b0;
+    class_start <= 1'b0;
     if (rst_ni) begin
-      if (release_countdown > 0) begin
-        release_countdown <= release_countdown - 1;
-        if (release_countdown == 1) first_layer_done <= 1'b1;
-      end else if (start_valid && !start_ready && $urandom_range(7) == 0) begin
-        logic set;
-        set = inference[0];
-        if (start_base != (set ? 32'hC100 : 32'hC000)) begin
-          $error("inference %0d: chain base %h", inference, start_base);
-          errors++;
-        end
-        for (int t = 0; t < Timesteps && inference < Inferences; t++) begin
-          errors += check_region(
-              (set ? Set1Base : Set0Base) + t * TStride,
-              expected[inference*Timesteps+t],
-              inference * Timesteps + t
-          );
-        end
-        start_ready <= 1'b1;
-        inference <= inference + 1;
-        release_countdown <= $urandom_range(2000, 200);
+      if (chain_end) begin
+        chain_state <= ChainIdle;
+      end else if (!flushing && !clear) begin
+        unique case (chain_state)
+          ChainIdle: begin
+            if (apb_start_request) begin
+              apb_start_request = 1'b0;
+              apb_start <= 1'b1;
+              apb_starts++;
+              chain_state <= ChainRun;
+              countdown   <= $urandom_range(600, 50);
+            end else if (start_ready) begin
+              if (start_base != (next_set ? Chain1Base : Chain0Base)) begin
+                $error("start %0d: chain base %h", starts, start_base);
+                errors++;
+              end
+              for (int t = 0; t < Timesteps; t++) begin
+                errors += check_region(
+                    (next_set ? Set1Base : Set0Base) + t * TStride,
+                    expected.pop_front(),
+                    starts * Timesteps + t
+                );
+              end
+              next_set <= !next_set;
+              starts++;
+              chain_state <= ChainRun;
+              countdown   <= $urandom_range(2000, 200);
+            end
+          end
+          ChainRun: begin
+            countdown <= countdown - 1;
+            if (countdown == 1) begin
+              first_layer_done <= 1'b1;
+              if ($urandom_range(1) == 0) begin
+                int unsigned channels;
+                addr_t base;
+                channels = $urandom_range(40, 1);
+                base = 32'h3000_0000 + 32'($urandom_range(255)) * 32'h100;
+                for (int word = 0; word < (channels + 3) / 4 * 4; word++) begin
+                  logic [127:0] beat;
+                  logic [ 31:0] count;
+                  count = $urandom;
+                  beat = count_memory.exists(base[31:4] + word / 4) ?
+                      count_memory[base[31:4]+word/4] : '0;
+                  beat[(word%4)*32+:32] = count;
+                  count_memory[base[31:4]+word/4] = beat;
+                  if (word < channels) class_expected.push_back(count);
+                end
+                class_start <= 1'b1;
+                class_base <= base;
+                class_channels <= ChannelWidth'(channels);
+                class_frames++;
+                chain_result <= random_result(ErrNone);
+                chain_state  <= ChainClass;
+              end else begin
+                chain_state <= ChainEnding;
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+      if (clear) begin
+        class_expected.delete();
       end
     end
   end
 
-  // Stimulus
-  logic [31:0] now;
-  logic [31:0] counters[3];
+  // Class words against the count memory, with tlast on the last word of the frame only. The
+  // frame ends, and the result's CLASS flag is set, exactly when its last word is taken.
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (cls_tvalid && cls_tready) begin
+        if (class_expected.size() == 0) begin
+          $error("class word %h with no frame", cls_tdata);
+          errors++;
+        end else begin
+          logic [31:0] word;
+          word = class_expected.pop_front();
+          if (cls_tdata !== word || cls_tlast !== (class_expected.size() == 0)) begin
+            $error("class word %h last %b, expected %h last %b", cls_tdata, cls_tlast, word,
+                   class_expected.size() == 0);
+            errors++;
+          end
+        end
+      end
+      if (class_done !== (cls_tvalid && cls_tready && cls_tlast && !flushing && !clear)) begin
+        $error("class done %b at a word taken %b last %b", class_done, cls_tvalid && cls_tready,
+               cls_tlast);
+        errors++;
+      end
+      if (class_done) class_frames_done++;
+    end
+  end
+
+  // Result reference
+  typedef struct packed {
+    logic binner;
+    logic set;
+  } origin_t;
+
+  origin_t ref_origin = '0;
+  chain_result_t ref_result = '0;
+  origin_t ref_result_origin = '0;
+  logic ref_result_class = 1'b0;
+  logic [31:0] ref_chains = '0;
+  logic [2:0] ref_error_code = '0;
+  origin_t ref_error_origin = '0;
+  int unsigned error_clear_meets_end = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      logic error_clear;
+      error_clear = regs_write && (regs_index == 5'(RegResError));
+      if (result_pulse !== chain_end) begin
+        $error("RESULT pulse %b at chain end %b", result_pulse, chain_end);
+        errors++;
+      end
+      if (chain_end) begin
+        ref_result = chain_result;
+        ref_result_origin = ref_origin;
+        ref_result_class = class_done && (chain_result.err_code == ErrNone);
+        ref_chains++;
+      end
+      if (chain_end && chain_result.err_code != ErrNone && error_clear) error_clear_meets_end++;
+      if (chain_end && chain_result.err_code != ErrNone &&
+          (error_clear || ref_error_code == '0)) begin
+        ref_error_code   = 3'(chain_result.err_code);
+        ref_error_origin = ref_origin;
+      end else if (error_clear) begin
+        ref_error_code   = '0;
+        ref_error_origin = '0;
+      end
+      if (chain_start) begin
+        ref_origin = '{binner: start_ready, set: start_ready && next_set};
+      end else if (chain_end) begin
+        ref_origin = '0;
+      end
+    end
+  end
+
+  function automatic logic [31:0] expected_result_word(int unsigned index);
+    unique case (index)
+      0:
+      return {
+        15'd0,
+        ref_result_class,
+        6'd0,
+        ref_result_origin.set,
+        ref_result_origin.binner,
+        3'd0,
+        ref_result.stream_err,
+        1'b0,
+        3'(ref_result.err_code)
+      };
+      1: return ref_result.err_addr;
+      2: return ref_result.layers_done;
+      3: return ref_result.malformed_rows;
+      4: return ref_result.cycles[31:0];
+      5: return ref_result.cycles[63:32];
+      6: return ref_result.events[31:0];
+      7: return ref_result.events[63:32];
+      8: return ref_result.adds[31:0];
+      9: return ref_result.adds[63:32];
+      10: return ref_chains;
+      11: return {22'd0, ref_error_origin.set, ref_error_origin.binner, 5'd0, ref_error_code};
+      default: return '0;
+    endcase
+  endfunction
+
+  // Every result word, unlisted ones included, with the bus held
+  task automatic check_results(string where);
+    for (int unsigned index = 0; index < BinRegWords; index++) begin
+      logic [31:0] data;
+      read_reg(RegResultFirst + index, data);
+      if (data !== expected_result_word(index)) begin
+        $error("%s: result word %0d reads %h, expected %h", where, index, data,
+               expected_result_word(index));
+        errors++;
+      end
+    end
+  endtask
+
+  function automatic chain_result_t random_result(err_code_e code);
+    chain_result_t result;
+    result.err_code = code;
+    result.err_addr = $urandom;
+    result.stream_err = 1'($urandom_range(1));
+    result.layers_done = $urandom_range(20);
+    result.malformed_rows = $urandom;
+    result.cycles = {$urandom, $urandom};
+    result.events = {$urandom, $urandom};
+    result.adds = {$urandom, $urandom};
+    return result;
+  endfunction
+
+  // Result thread: ends chains that wait for it, sometimes together with a RES_ERROR clear, starts
+  // chains from software, writes read-only result words and reads the copy back
+  logic stimulus_done = 1'b0;
 
   initial begin
-    aer_tvalid = 1'b0;
-    aer_tdata  = '0;
-    regs_write = 1'b0;
-    regs_index = '0;
-    regs_wdata = '0;
-    sink_left  = 0;
-    repeat (4) @(posedge clk_i);
-    rst_ni = 1'b1;
+    chain_end_drive = 1'b0;
+    chain_result = '0;
+    stop = 1'b0;
+    wait (rst_ni);
+    while (!stimulus_done) begin
+      @(negedge clk_i);
+      if (chain_state == ChainEnding) begin
+        bus.get(1);
+        if (chain_state == ChainEnding) begin
+          @(negedge clk_i);
+          chain_result =
+              random_result(($urandom_range(1) == 0) ? ErrNone : err_code_e'($urandom_range(7, 1)));
+          chain_end_drive = 1'b1;
+          stop = (chain_result.err_code != ErrNone);
+          if ($urandom_range(2) == 0) begin
+            regs_write = 1'b1;
+            regs_index = 5'(RegResError);
+            regs_wdata = $urandom;
+          end
+          @(negedge clk_i);
+          chain_end_drive = 1'b0;
+          stop = 1'b0;
+          regs_write = 1'b0;
+          check_results("chain end");
+        end
+        bus.put(1);
+      end else if ($urandom_range(499) == 0) begin
+        bus.get(1);
+        if ($urandom_range(1) == 0) begin
+          write_reg(RegResultFirst + $urandom_range(BinRegWords - 1), $urandom);
+        end else if (chain_state == ChainIdle) begin
+          apb_start_request = 1'b1;
+        end
+        check_results("between chains");
+        bus.put(1);
+      end
+    end
+  end
 
-    write_reg(2, WindowLength);
-    write_reg(3, 0);
-    write_reg(4, (CodeWidth << 24) | ((Timesteps - 1) << 16) | (Height << 8) | Width);
-    write_reg(5, Set0Base);
-    write_reg(6, Set1Base);
-    write_reg(7, TStride);
-    write_reg(8, 32'hC000);
-    write_reg(9, 32'hC100);
-    write_reg(0, 1);
+  // Flush: tready held low, the class word on the port taken first, then the clear, and the chain
+  // ends with the error two cycles later. With no chain running it is the binner's own flush.
+  int unsigned flushes = 0;
 
-    now = 32'hFFFF_FF00;
-    while (expected.size() < Inferences * Timesteps + 1) begin
+  task automatic flush(err_code_e code);
+    bus.get(1);
+    @(negedge clk_i);
+    flushing = 1'b1;
+    repeat ($urandom_range(30, 3)) @(negedge clk_i);
+    while (cls_tvalid) @(negedge clk_i);
+    clear = 1'b1;
+    @(negedge clk_i);
+    clear = 1'b0;
+    @(negedge clk_i);
+    chain_result = random_result(code);
+    chain_end_drive = 1'b1;
+    stop = 1'b1;
+    @(negedge clk_i);
+    chain_end_drive = 1'b0;
+    stop = 1'b0;
+    flushing = 1'b0;
+    expected.delete();
+    ref_open = 1'b0;
+    next_set = 1'b0;
+    flushes++;
+    check_results("flush");
+    bus.put(1);
+  endtask
+
+  // Words stop, and the queue is empty once no word has been held for a while
+  task automatic quiesce();
+    int unsigned quiet;
+    quiet = 0;
+    for (int cycle = 0; cycle < 50000 && quiet < QuietCycles; cycle++) begin
+      logic [31:0] status;
+      bus.get(1);
+      read_reg(RegStatus, status);
+      bus.put(1);
+      quiet = status[3] ? 0 : quiet + 1;
+    end
+    if (quiet < QuietCycles) begin
+      $error("words still held after 50000 cycles");
+      errors++;
+    end
+  endtask
+
+  task automatic send_words(int unsigned windows);
+    int unsigned goal;
+    goal = windows_opened + windows;
+    while (windows_opened < goal) begin
       logic [63:0] word;
       int unsigned pick;
       pick = $urandom_range(99);
@@ -352,34 +699,106 @@ module tb_binner;
       aer_tvalid = 1'b0;
       if ($urandom_range(3) == 0) repeat ($urandom_range(5)) @(negedge clk_i);
     end
+  endtask
 
+  // Stimulus
+  logic [31:0] now;
+  logic [31:0] counters[3];
+  int unsigned toggles = 0;
+
+  initial begin
+    aer_tvalid = 1'b0;
+    aer_tdata = '0;
+    regs_write = 1'b0;
+    regs_index = '0;
+    regs_wdata = '0;
+    sink_left = 0;
+    flushing = 1'b0;
+    clear = 1'b0;
+    repeat (4) @(posedge clk_i);
+    rst_ni = 1'b1;
+
+    bus.get(1);
+    check_results("reset");
+    write_reg(2, WindowLength);
+    write_reg(3, 0);
+    write_reg(4, (CodeWidth << 24) | ((Timesteps - 1) << 16) | (Height << 8) | Width);
+    write_reg(5, Set0Base);
+    write_reg(6, Set1Base);
+    write_reg(7, TStride);
+    write_reg(8, Chain0Base);
+    write_reg(9, Chain1Base);
+    write_reg(RegCtrl, 1);
+    bus.put(1);
+
+    now = 32'hFFFF_FF00;
+    for (int phase = 0; phase < Phases; phase++) begin
+      send_words(PhaseWindows + $urandom_range(PhaseWindows));
+      quiesce();
+      unique case (phase % 4)
+        1: begin
+          // Disable and enable: windows and full sets not yet started are dropped, and the
+          // counters start again
+          bus.get(1);
+          write_reg(RegCtrl, 0);
+          expected.delete();
+          ref_open = 1'b0;
+          repeat ($urandom_range(3000)) @(negedge clk_i);
+          write_reg(RegCtrl, 1);
+          next_set = 1'b0;
+          ref_events = 0;
+          ref_backward = 0;
+          ref_range = 0;
+          toggles++;
+          bus.put(1);
+        end
+        3: flush(($urandom_range(1) == 0) ? ErrAborted : ErrAxiWrite);
+        default: ;
+      endcase
+    end
+
+    // Every complete inference must start, and every chain and frame end
     fork
-      wait (inference == Inferences);
+      begin
+        while (expected.size() > Timesteps || chain_state != ChainIdle) @(posedge clk_i);
+      end
       begin
         repeat (MaxCycles) @(posedge clk_i);
-        $error("timeout: %0d of %0d inferences started", inference, Inferences);
+        $error("timeout: %0d windows wait, chain state %s", expected.size(), chain_state.name());
         errors++;
       end
     join_any
     disable fork;
+    stimulus_done = 1'b1;
+    quiesce();
 
-    // The last words may still wait for a bitmap while the chain side releases sets
-    for (int cycle = 0; cycle < 50000 && u_dut.u_intake.head_valid; cycle++) begin
-      @(posedge clk_i);
-    end
-    repeat (2) @(posedge clk_i);
-
-    read_reg(10, counters[0]);
-    read_reg(11, counters[1]);
-    read_reg(12, counters[2]);
+    bus.get(1);
+    read_reg(RegEvents, counters[0]);
+    read_reg(RegBackward, counters[1]);
+    read_reg(RegRange, counters[2]);
     if (counters[0] != ref_events || counters[1] != ref_backward || counters[2] != ref_range) begin
       $error("counters %0d %0d %0d, expected %0d %0d %0d", counters[0], counters[1], counters[2],
              ref_events, ref_backward, ref_range);
       errors++;
     end
+    check_results("end");
+    bus.put(1);
 
-    if (errors == 0) $display("PASS tb_binner: %0d inferences, %0d events", inference, ref_events);
-    else $display("FAIL tb_binner: %0d errors", errors);
+    if (starts < 6 || toggles == 0 || flushes == 0 || class_frames_done < 2 || ref_chains < 8) begin
+      $error(
+          "too little exercised: %0d starts, %0d toggles, %0d flushes, %0d class frames, %0d chains",
+          starts, toggles, flushes, class_frames_done, ref_chains);
+      errors++;
+    end
+
+    if (errors == 0) begin
+      $display(
+          "PASS tb_binner: %0d binner starts, %0d software starts, %0d chains, %0d class frames of %0d, %0d enable toggles, %0d flushes, %0d error clears at a chain end, %0d events",
+          starts, apb_starts, ref_chains, class_frames_done, class_frames, toggles, flushes,
+          error_clear_meets_end, ref_events);
+    end else begin
+      $display("FAIL tb_binner: %0d errors", errors);
+    end
     $finish;
   end
 
