@@ -738,7 +738,10 @@ a chain end and the write that clears ``RESULT`` take effect in the same
 cycle, ``RESULT`` stays set and ``OVERRUN`` is not set. A flush that the
 binner starts from idle after a scan's write error (see the binner's enable,
 disable and flush) also ends a chain in this sense, with ``RES_INFO.BINNER``
-clear and no layer done.
+clear and no layer done. When a binner request is taken in the cycle in which
+that flush starts, the chain ending with the error is the one the request
+started, so ``BINNER`` and ``SET`` are those of the request, and a ``START``
+taken in that cycle gives ``BINNER`` clear.
 
 The result registers change only at the end of the cycle in which a chain
 ends, so a read whose first access cycle is that cycle returns the previous

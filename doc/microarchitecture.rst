@@ -40,6 +40,7 @@ Hierarchy
        esn_binner_scan             bitmaps, sweep, scan, row encoder and writer
        esn_binner_sets             full flags, chain start requests
        esn_binner_class            class-count read-back and stream
+       esn_binner_results          chain result copy, first stopping error
 
 Every RAM sits behind ``esn_ram_1p`` (one port) or ``esn_ram_1r1w`` (one read
 and one write port with per-slice enables). Both give read data one cycle
@@ -323,6 +324,25 @@ At the tile's first timestep the old membrane is taken as zero without a
 read. At the last timestep it writes the final membranes when asked, and it
 counts spikes per lane for the class counts, written at the end of the pass.
 
+Final membranes leave through ``esn_membrane_writer``. Each fired row of
+the last timestep is queued with its address in a 32-entry RAM, and a row is
+admitted only when the queue has room for it and every row ahead of it in the
+pipeline. A write request covers consecutive queued entries up to the first
+context end, so it asks only for data that is already there. This matters
+because the DMA serves one write request at a time, and a request waiting for
+rows that the commit cannot deliver while the encoder behind the neuron unit
+is blocked on that same port would never finish. A run is requested once
+eight entries are queued or a context end is among them, and it takes every
+entry queued by then. While one group's run is written the other groups'
+queues fill, so their next runs are longer and the DMA's idle cycle between
+two requests is paid less often.
+
+In the target layer's drain this is the limit that matters. The last context
+of the last tile commits only after its last add, and its final membranes are
+2,048 beats (four groups of 256 entries of two beats), written at one beat per
+cycle at best. No output row of a context is final before the context's last
+pair, because every pair walks every row of the tile.
+
 The membrane address needs no multiply in the row pipeline. The group's first
 block address, ``membrane_base + g * membrane_ob_stride``, is registered while
 the unit is idle, since the configuration changes only between layers. The
@@ -384,10 +404,10 @@ Binner register window
 ----------------------
 
 ``esn_regs`` and ``esn_core`` take a parameter ``HasBinner`` (0 by default).
-With it set, the words from 0x100 to 0x13F are mapped and passed to the
-binner through the ports below, ``IRQ_STATUS.CLASS`` is implemented, and the
-binner can start chains.
-With it clear the window is unmapped and the bit is reserved. ``esn_mem``
+With it set, the words from 0x100 to 0x17F are mapped and passed to the
+binner through the ports below, ``IRQ_STATUS`` bits 4 to 6 are implemented,
+and the binner can start chains.
+With it clear the window is unmapped and the bits are reserved. ``esn_mem``
 leaves the outputs open and ties the inputs to zero.
 
 ============================  ===  =====  ===================================
@@ -395,7 +415,7 @@ Port of ``esn_core``          Dir  Width  Meaning
 ============================  ===  =====  ==========================================
 ``regs_bin_write_o``          out  1      pulse in the pready cycle of a whole-word
                                           write to the window
-``regs_bin_index_o``          out  4      word index in the window (``paddr[5:2]``)
+``regs_bin_index_o``          out  5      word index in the window (``paddr[6:2]``)
 ``regs_bin_wdata_o``          out  32     write data
 ``bin_regs_rdata_i``          in   32     the word at ``regs_bin_index_o``,
                                           combinational, taken in the first access
@@ -405,7 +425,25 @@ Port of ``esn_core``          Dir  Width  Meaning
 ``bin_regs_chain_base_i``     in   32     first descriptor of that chain
 ``regs_bin_start_ready_o``    out  1      the request is taken in this cycle (idle,
                                           and no APB ``START`` in the same cycle)
+``bin_regs_result_i``         in   1      pulse that sets ``IRQ_STATUS.RESULT``, and
+                                          ``OVERRUN`` when ``RESULT`` is set and not
+                                          cleared in the same cycle
+``regs_bin_chain_start_o``    out  1      a chain starts (APB or binner)
+``regs_bin_chain_end_o``      out  1      ``DONE``, ``ERROR`` or ``ABORTED`` is set
+``regs_bin_result_o``         out  ..     ``chain_result_t``, the values the
+                                          registers take at the end of this cycle
 ============================  ===  =====  ==========================================
+
+The result values are the next-state values of the live registers, so a
+chain end that also counts a layer or sets the error code hands over the new
+value. For each 64-bit counter the low word is ``LO + step``, where ``step`` is
+the registered step that has not landed yet, plus one for ``CYCLES`` when the
+end cycle itself is busy. The high word takes ``HI`` plus the pending carry,
+or that plus one when the low word wraps, chosen by the low word's carry so
+that no second adder follows the first. The event and add steps of the end
+cycle itself are not added. A chain ends after its last write response or two
+cycles after the clear of a flush, and no SPU launches an event then, so those
+steps are zero.
 =======
 Event binner
 ------------
@@ -482,6 +520,12 @@ not depend on the core's traffic. Because scans write while no chain runs,
 the sequencer also starts a flush from idle when the DMA reports an error, so
 that the error is reported and the DMA's first-error latch is cleared.
 
+The binner's row encoder is the group's ``esn_gap_row_encoder`` with
+``NumChannels = 2``, which makes its bitmap 256 bits (four 64-bit chunks), its
+channel index one bit wide and its per-channel counts two. The writer still
+takes sixteen counts for the packet header, and channels 2 to 15 are tied to
+zero.
+
 Sets and chain starts
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -505,3 +549,15 @@ taken, ``bin_seq_class_done`` ends the chain. A flush stops the requests and
 the queue, but not a word already on the port. The core holds the
 sequencer's flush until that word is taken (``bin_seq_class_held``), because
 the consumer sees the interrupt as the end of a frame that has no ``tlast``.
+
+Chain results
+~~~~~~~~~~~~~
+
+``esn_binner_results`` loads its copy from ``regs_bin_result_o`` in every
+cycle with ``regs_bin_chain_end_o`` and counts the ends. It remembers at each
+chain start whether the binner's request was taken and which set it served,
+and it forgets that at the chain end, so a flush of the binner's scan from
+idle, which no start precedes, ends with ``BINNER`` clear. ``CLASS`` is the
+class unit's frame end in the end cycle with no error code. The window's
+upper half (index bit 4) selects this block's read data and writes, and the
+lower half goes to ``esn_binner_regs``.

@@ -265,6 +265,19 @@ When the stream and every chain have ended, ``BIN_EVENTS``, ``BIN_BACKWARD``,
 ``BIN_RANGE``, ``BIN_WINDOWS``, ``BIN_STARTS`` and ``BIN_STATUS`` are
 compared with the model.
 
+The binner's unit testbench (``dv/unit/binner/tb_binner.sv``, ``make
+unit-binner``) stands in for the core. It takes the binner's start requests at
+random, ends chains with random register values and error codes, sometimes in
+the cycle of a ``RES_ERROR`` write, starts chains as software would, sends
+class frames from a count memory under random ``tready``, and runs flushes
+(tready held, the class word on the port taken, the clear, then the error) and
+disable and enable cycles between bursts of words. It compares the regions
+and chain bases at every start, every class word and its ``tlast``, the frame
+end, every chain result word after every chain end, and the binner counters
+after the last enable. It reads the design only through its ports and
+registers. ``IRQ_STATUS.RESULT`` and ``OVERRUN`` are set in ``esn_regs`` and
+are not part of this testbench.
+
 The regions of a set are compared beat by beat over the whole region
 (``D + H * L_max`` beats), except after a scan that outlived a disable. The
 model does not follow such a scan, so the next check of its set compares only
