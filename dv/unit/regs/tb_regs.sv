@@ -12,7 +12,7 @@ module tb_regs_bench #(
   // Busy cycles at the largest add rate needed to carry ADDS into its high word
   localparam int unsigned WrapCycles = 8_400_000;
   localparam int unsigned MaxAdds = 64;
-  localparam int unsigned BinnerWords = 16;
+  localparam int unsigned BinnerWords = 32;
 
   // Register offsets from the register table
   localparam logic [11:0] AddrId = 12'h000;
@@ -39,7 +39,9 @@ module tb_regs_bench #(
   localparam logic [31:0] IrqAborted = 32'h4;
   localparam logic [31:0] IrqStream = 32'h8;
   localparam logic [31:0] IrqClass = 32'h10;
-  localparam logic [31:0] IrqImplemented = HasBinner ? 32'h1F : 32'hF;
+  localparam logic [31:0] IrqResult = 32'h20;
+  localparam logic [31:0] IrqOverrun = 32'h40;
+  localparam logic [31:0] IrqImplemented = HasBinner ? 32'h7F : 32'hF;
   localparam int unsigned NumWideCounters = 3;
   // Distance below the LO wrap at which the wide counters are preloaded
   localparam int unsigned PreloadMargin = 1000;
@@ -72,10 +74,13 @@ module tb_regs_bench #(
   logic [NumSpus-1:0][6:0] adds;
   logic [NumSpus-1:0] spu_busy;
   logic bin_write;
-  logic [3:0] bin_index;
+  logic [4:0] bin_index;
   logic [31:0] bin_wdata;
   logic [31:0] bin_rdata;
   logic bin_class;
+  logic bin_result;
+  logic bin_result_pulse;
+  logic result_at_clear;
   logic bin_start_valid;
   addr_t bin_chain_base;
   logic bin_start_ready;
@@ -117,8 +122,16 @@ module tb_regs_bench #(
       .bin_regs_class_i         (bin_class),
       .bin_regs_start_valid_i   (bin_start_valid),
       .bin_regs_chain_base_i    (bin_chain_base),
-      .regs_bin_start_ready_o   (bin_start_ready)
+      .regs_bin_start_ready_o   (bin_start_ready),
+      .bin_regs_result_i        (bin_result),
+      .regs_bin_chain_start_o   (),
+      .regs_bin_chain_end_o     (),
+      .regs_bin_result_o        ()
   );
+
+  // A result either as a plain pulse or in the pready cycle of a write to IRQ_STATUS
+  assign bin_result = bin_result_pulse || (result_at_clear && psel && penable && pready && pwrite &&
+                                           (paddr[11:2] == AddrIrqStatus[11:2]));
 
   // Binner stand-in: sixteen plain words
   logic [31:0] binner_words[BinnerWords];
@@ -204,7 +217,10 @@ module tb_regs_bench #(
     // Completed writes and interrupt sources
     write_done = psel && penable && pready && pwrite && (pstrb == 4'hF);
     irq_set = {
-      27'd0,
+      25'd0,
+      bin_result && ref_irq_status[5] &&
+          !(write_done && (paddr[11:2] == AddrIrqStatus[11:2]) && pwdata[5]),
+      bin_result,
       bin_class,
       (stream_error != '0) || malformed,
       error && (error_code == ErrAborted),
@@ -213,12 +229,12 @@ module tb_regs_bench #(
     };
 
     // Exactly one pulse per whole-word write to the binner window, in its pready cycle
-    binner_write = HasBinner && write_done && (paddr[11:6] == AddrBinnerFirst[11:6]);
+    binner_write = HasBinner && write_done && (paddr[11:7] == AddrBinnerFirst[11:7]);
     if (rst_n) begin
       checks++;
       if (bin_write !== binner_write)
         fail($sformatf("binner write pulse %b at %03h", bin_write, paddr));
-      if (binner_write && (bin_index !== paddr[5:2] || bin_wdata !== pwdata))
+      if (binner_write && (bin_index !== paddr[6:2] || bin_wdata !== pwdata))
         fail($sformatf("binner write index %0d data %08h", bin_index, bin_wdata));
     end
 
@@ -491,6 +507,8 @@ module tb_regs_bench #(
     malformed = 1'b0;
     stream_error = '0;
     bin_class = 1'b0;
+    bin_result_pulse = 1'b0;
+    result_at_clear = 1'b0;
     bin_start_valid = 1'b0;
     bin_chain_base = '0;
     hook_binner = 1'b0;
@@ -564,13 +582,15 @@ module tb_regs_bench #(
         12'h05C,
         12'h080,
         12'h0FC,
-        12'h140,
+        12'h180,
         12'h800,
         12'hFFC
     };
     if (!HasBinner) begin
       unmapped.push_back(12'h100);
       unmapped.push_back(12'h13C);
+      unmapped.push_back(12'h140);
+      unmapped.push_back(12'h17C);
     end
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], 32'h0, 4'h0, value, err);
@@ -619,6 +639,27 @@ module tb_regs_bench #(
     check_reg("IRQ_ENABLE CLASS", AddrIrqEnable, IrqClass & IrqImplemented);
     write_reg(AddrIrqStatus, IrqClass);
     check_reg("IRQ_STATUS CLASS cleared", AddrIrqStatus, 32'h0);
+
+    // RESULT, OVERRUN for a second result before the first is cleared, and no OVERRUN when a
+    // result meets the write that clears RESULT
+    bin_result_pulse <= 1'b1;
+    idle_cycles(1);
+    bin_result_pulse <= 1'b0;
+    idle_cycles(2);
+    check_reg("IRQ_STATUS RESULT", AddrIrqStatus, IrqResult & IrqImplemented);
+    bin_result_pulse <= 1'b1;
+    idle_cycles(1);
+    bin_result_pulse <= 1'b0;
+    idle_cycles(2);
+    check_reg("IRQ_STATUS OVERRUN", AddrIrqStatus, (IrqResult | IrqOverrun) & IrqImplemented);
+    write_reg(AddrIrqStatus, IrqOverrun);
+    check_reg("IRQ_STATUS OVERRUN cleared", AddrIrqStatus, IrqResult & IrqImplemented);
+    result_at_clear = 1'b1;
+    write_reg(AddrIrqStatus, IrqResult);
+    result_at_clear = 1'b0;
+    check_reg("IRQ_STATUS RESULT at its clear", AddrIrqStatus, IrqResult & IrqImplemented);
+    write_reg(AddrIrqStatus, IrqResult);
+    check_reg("IRQ_STATUS RESULT cleared", AddrIrqStatus, 32'h0);
 
     write_reg(AddrIrqEnable, 32'h0000_0005);
     check_reg("IRQ_ENABLE", AddrIrqEnable, 32'h5);
