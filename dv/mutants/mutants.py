@@ -27,6 +27,7 @@ HEADER = (
 # Simulation models and the package carry no logic of their own
 SKIP_FILES = {"esn_pkg.sv", "esn_ram_1p.sv", "esn_ram_1r1w.sv", "esn_sync_reset.sv"}
 TOP_TEST = "tb-top_smoke"
+SENSOR_TEST = "sensor-smoke"
 MAX_WAIVED = 2
 
 SKIP_LINE = re.compile(
@@ -61,6 +62,13 @@ OPERATORS = [
     ("!x", r"!(?!=)", ""),
     ("~x", r"~(?!\^)", ""),
 ]
+# A file that is mostly wiring gives the operators above too few lines, so in a file where they
+# find fewer than WIRE_LIMIT lines a plain signal driven by an assign or connected to a port
+# is inverted as well. Parameters, outputs, clock and reset are left alone.
+WIRE_LIMIT = 4
+WIRE_ASSIGN = re.compile(r"^(assign [\w\[\]\.:]+ = )([\w\[\]\.:]+);$")
+WIRE_PORT = re.compile(r"^(\.[a-z]\w*_i\s*\()([\w\[\]\.:]+)(\),?)$")
+WIRE_SKIP = re.compile(r"\b(clk_i|rst_ni)\b")
 NONBLOCKING = re.compile(r"^[\w\[\]\.:+\-*' ]+?\s<=\s")
 IF_HEAD = re.compile(r"^(end else if|if) \(")
 
@@ -77,13 +85,18 @@ def rtl_files():
 
 
 def unit_test(path):
-    # The smallest unit testbench that compiles the file, else a short top-level test
+    # The smallest unit testbench that compiles the file, else a short top-level test of a top
+    # that holds it
     best = None
     for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
         entries = [line.split("#")[0].strip() for line in files.read_text().split("\n")]
         if path in entries and (best is None or len(entries) < best[0]):
             best = (len(entries), "unit-" + files.parent.name)
-    return best[1] if best else TOP_TEST
+    if best:
+        return best[1]
+    core = [line.split("#")[0].strip() for line in (ROOT / "rtl" / "esn_core.f").read_text().split("\n")]
+    mem = [line.split("#")[0].strip() for line in (ROOT / "rtl" / "esn_mem.f").read_text().split("\n")]
+    return TOP_TEST if path in core + mem else SENSOR_TEST
 
 
 def invert_condition(text):
@@ -98,7 +111,7 @@ def invert_condition(text):
     return None
 
 
-def faults(text):
+def faults(text, wiring=False):
     found = []
     skip_first_le = bool(NONBLOCKING.match(text))
     for name, pattern, replacement in OPERATORS:
@@ -109,6 +122,11 @@ def faults(text):
     inverted = invert_condition(text)
     if inverted:
         found.append(inverted)
+    if wiring and not found and not WIRE_SKIP.search(text):
+        for pattern in (WIRE_ASSIGN, WIRE_PORT):
+            wire = pattern.match(text)
+            if wire:
+                found.append(wire.group(1) + "~(" + wire.group(2) + ")" + text[wire.end(2):])
     return found
 
 
@@ -117,6 +135,7 @@ def candidates():
     pool = []
     for path in rtl_files():
         lines = [line.strip() for line in (ROOT / path).read_text().split("\n")]
+        found = []
         in_reset = False
         for text in lines:
             if re.match(r"^if \(!rst_ni\)", text):
@@ -125,11 +144,19 @@ def candidates():
             if in_reset:
                 in_reset = not text.startswith("end")
                 continue
-            if not text or SKIP_LINE.match(text) or lines.count(text) != 1 or not faults(text):
+            if not text or SKIP_LINE.match(text) or lines.count(text) != 1:
                 continue
-            kind = "control" if CONTROL_WORDS.search(text) else "data"
-            pool.append((path, kind, text))
+            found.append((faults(text), faults(text, wiring=True), text))
+        wiring = sum(bool(plain) for plain, _, _ in found) < WIRE_LIMIT
+        for plain, wired, text in found:
+            if wired if wiring else plain:
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                pool.append((path, kind, text))
     return pool
+
+
+def wiring_file(path):
+    return any(entry[0] == path and not faults(entry[2]) for entry in candidates())
 
 
 def read_table():
@@ -148,6 +175,27 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def shuffle(entries, count, random_source):
+    lines = ["\t".join(entry) for entry in entries]
+    drawn = subprocess.run(
+        ["shuf", "-n", str(max(count, 0)), "--random-source=" + random_source],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, check=True,
+    ).stdout.split("\n")
+    return [tuple(line.split("\t")) for line in drawn if line]
+
+
+def wanted_kinds(unit_rows, count, totals):
+    # Each unit gets one line of each kind first, then the kind the whole table has fewer of
+    kinds = []
+    for _ in range(count):
+        have = {kind: sum(row["kind"] == kind for row in unit_rows) + kinds.count(kind)
+                for kind in ("control", "data")}
+        low = min(have.values())
+        tied = [kind for kind in ("control", "data") if have[kind] == low]
+        kinds.append(min(tied, key=lambda kind: totals[kind] + kinds.count(kind)))
+    return kinds
+
+
 def draw(args):
     # The seed word fixes the draw: it is stretched with SHA-256 into shuf's random source
     rows = read_table()
@@ -157,25 +205,42 @@ def draw(args):
     source = b"".join(hashlib.sha256(f"{args.seed}:{i}".encode()).digest() for i in range(32768))
     chooser = random.Random(args.seed)
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    drawn = []
     with tempfile.NamedTemporaryFile() as random_source:
         random_source.write(source)
         random_source.flush()
-        for kind in ("control", "data"):
-            wanted = args.per_kind - sum(row["kind"] == kind for row in active)
-            lines = ["\t".join(entry) for entry in pool if entry[1] == kind]
-            drawn = subprocess.run(
-                ["shuf", "-n", str(max(wanted, 0)), "--random-source=" + random_source.name],
-                input="\n".join(lines) + "\n", capture_output=True, text=True, check=True,
-            ).stdout.split("\n")
-            for line in filter(None, drawn):
-                path, kind, old = line.split("\t")
-                test = unit_test(path)
-                rows.append({
-                    "id": f"m{next_id:02d}", "file": path, "kind": kind, "test": test,
-                    "ci": "yes" if test.startswith("unit-") else "no", "status": "drawn",
-                    "old": old, "new": chooser.choice(faults(old)), "note": "",
-                })
-                next_id += 1
+        if args.per_unit:
+            # Units in file-list order, each topped up to PER_UNIT live rows. A unit short of
+            # lines of one kind takes the other.
+            totals = {kind: sum(row["kind"] == kind for row in active)
+                      for kind in ("control", "data")}
+            for path in rtl_files():
+                unit_rows = [row for row in active if row["file"] == path]
+                kinds = wanted_kinds(unit_rows, args.per_unit - len(unit_rows), totals)
+                unit_pool = [entry for entry in pool if entry[0] == path]
+                for kind in ("control", "data"):
+                    count = kinds.count(kind)
+                    own = [entry for entry in unit_pool if entry[1] == kind]
+                    other = [entry for entry in unit_pool if entry[1] != kind]
+                    picked = shuffle(own, count, random_source.name)
+                    picked += shuffle(other, count - len(picked), random_source.name)
+                    unit_pool = [entry for entry in unit_pool if entry not in picked]
+                    for entry in picked:
+                        totals[entry[1]] += 1
+                    drawn += picked
+        else:
+            for kind in ("control", "data"):
+                wanted = args.per_kind - sum(row["kind"] == kind for row in active)
+                drawn += shuffle([entry for entry in pool if entry[1] == kind], wanted,
+                                 random_source.name)
+    for path, kind, old in drawn:
+        test = unit_test(path)
+        rows.append({
+            "id": f"m{next_id:02d}", "file": path, "kind": kind, "test": test,
+            "ci": "yes" if test.startswith("unit-") else "no", "status": "drawn",
+            "old": old, "new": chooser.choice(faults(old, wiring_file(path))), "note": "",
+        })
+        next_id += 1
     write_table(rows)
 
 
@@ -228,8 +293,12 @@ def run_one(row, build, limit):
         return "timeout", time.time() - start
     seconds = time.time() - start
     text = (work / "run.log").read_text(errors="replace")
-    binary = (work / "build" / "tb" / "tb_esn_mem" if row["test"].startswith("tb-")
-              else work / "build" / "unit" / row["test"][5:] / ("tb_" + row["test"][5:]))
+    if row["test"].startswith("tb-"):
+        binary = work / "build" / "tb" / "tb_esn_mem"
+    elif row["test"].startswith("sensor-"):
+        binary = work / "build" / "sensor" / "tb_esn_sensor"
+    else:
+        binary = work / "build" / "unit" / row["test"][5:] / ("tb_" + row["test"][5:])
     if status == 0:
         # A survivor that the table does not waive is tried for equivalence
         if row["status"] == "waived":
@@ -333,6 +402,8 @@ def main():
     drawing = commands.add_parser("draw", help="add rows until each kind has PER_KIND live rows")
     drawing.add_argument("--seed", required=True)
     drawing.add_argument("--per-kind", type=int, default=15)
+    drawing.add_argument("--per-unit", type=int, default=0,
+                         help="instead, add rows until every unit has PER_UNIT live rows")
     running = commands.add_parser("run", help="apply each row to a copy and run its test")
     running.add_argument("--build", required=True)
     running.add_argument("--jobs", type=int, default=2)
