@@ -25,6 +25,13 @@ TOP_LIST = @test -f rtl/$*.f || { echo "$@: file list rtl/$*.f not found"; exit 
 # Unit testbenches build with one compile job each, because several build at once
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl -Iinclude
+# make coverage builds every testbench again with these, into its own build folder
+COVERAGE ?=
+COVERAGE_FLAGS := --coverage-line --coverage-toggle
+COVERAGE_DATA = $(abspath $(BUILD))/data
+ifneq ($(COVERAGE),)
+VFLAGS += $(COVERAGE_FLAGS)
+endif
 UNIT_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j 1
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -35,12 +42,21 @@ UNIT_LOGS := $(BUILD)/unit/logs
 # Parts of the test target, the longest first; an included test list adds its own
 TEST_PARTS := test-top model-check unit
 
-.PHONY: all lint elab test unit mutants mutants-ci synth clean
+.PHONY: all lint elab test unit mutants mutants-ci synth clean coverage cover-report
 
 # Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 -include dv/tb/sensor.mk
+
+# Each coverage run writes its own data file, named after its testbench and test
+ifneq ($(COVERAGE),)
+TB_VFLAGS += $(COVERAGE_FLAGS)
+RUNFLAGS_PLAIN := $(RUNFLAGS)
+TB_RUNFLAGS_PLAIN := $(TB_RUNFLAGS)
+RUNFLAGS = $(RUNFLAGS_PLAIN) +verilator+coverage+file+$(COVERAGE_DATA)/unit_$*.dat
+TB_RUNFLAGS = $(TB_RUNFLAGS_PLAIN) +verilator+coverage+file+$(COVERAGE_DATA)/top_$*.dat
+endif
 
 all: lint elab test mutants-ci
 
@@ -91,10 +107,32 @@ unit:
 	echo "unit: $$passed passed, $$(echo $$failures | wc -w) failed"; \
 	[ -z "$$failures" ] || { echo "unit: failing:$$failures (logs in $(UNIT_LOGS))"; exit 1; }
 
-# Every part runs even if another fails, and each prints its own summary
+# Every part runs even if another fails, and each prints its own summary. The functional
+# cover points of the top-level tests that ran are summed after them.
 test:
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -k $(TEST_PARTS)
+	@status=0; $(MAKE) --no-print-directory -k $(TEST_PARTS) || status=1; \
+	  $(MAKE) --no-print-directory cover-report || status=1; exit $$status
+
+COVER_TESTS ?= $(TB_TESTS) $(TB_SENSOR_TESTS)
+
+cover-report:
+	$(PYTHON) dv/cover/cover_report.py --logs $(TB_LOGS) $(SENSOR_LOGS) --tests "$(COVER_TESTS)" \
+	  --points dv/cover/cover_points.tsv
+
+# Line and toggle coverage of make test, built apart in $(BUILD)/coverage, merged and
+# summarized per RTL unit. The summary fails a unit below COVERAGE_MIN percent of its lines
+# unless its uncovered lines are listed in dv/cover/coverage_waivers.tsv.
+COVERAGE_MIN ?= 90
+
+coverage:
+	@rm -rf $(BUILD)/coverage/data && mkdir -p $(BUILD)/coverage/data
+	@status=0; $(MAKE) --no-print-directory BUILD=$(BUILD)/coverage COVERAGE=1 test || status=1; \
+	  $(PYTHON) dv/cover/coverage_summary.py --data $(BUILD)/coverage/data \
+	    --merged $(BUILD)/coverage/merged.dat --sources $(call top_files,esn_mem) \
+	    $(call top_files,esn_sensor) --waivers dv/cover/coverage_waivers.tsv \
+	    --minimum $(COVERAGE_MIN) || status=1; \
+	  exit $$status
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the sources
 # (MUTANTS=m01,m02 picks rows). mutants-ci takes the rows marked for CI. The script takes a
