@@ -306,6 +306,9 @@ def run_one(row, build, limit):
         result = prove(row, source, work, limit).replace("unproved", "survived")
         return result, time.time() - start
     if not binary.exists():
+        # A compiler killed from outside, for example for want of memory, says nothing of the row
+        if re.search(r"threw signal|signal terminated program|Killed", text):
+            return "error", seconds
         return "no-build", seconds
     # A kill is the testbench's own verdict: a FAIL line (mismatch or cycle watchdog) or an
     # assertion message from SystemVerilog source. A crash or a simulator error is not one.
