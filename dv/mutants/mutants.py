@@ -335,6 +335,8 @@ def prove(row, source, work, limit):
                      work / "proof.out", limit)
     if status is None:
         return "timeout"
+    if status < 0:
+        return "error"
     return "equivalent" if status == 0 else "unproved"
 
 
