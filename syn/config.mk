@@ -11,7 +11,18 @@ export SDC_FILE = $(ESN_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL ?= 0
+
+# The groups and the tops are synthesized hierarchically, each unit of syn/canonicalize.tcl mapped once
+# per parameter set. The frontend's instance caching, which shares those modules, is used only here.
+ESN_HIERARCHICAL_TOPS = esn_group esn_core esn_mem esn_sensor
+export SYNTH_HIERARCHICAL ?= $(if $(filter $(DESIGN_NAME),$(ESN_HIERARCHICAL_TOPS)),1,0)
+ifeq ($(SYNTH_HIERARCHICAL),1)
+export SYNTH_SLANG_ARGS = --disable-instance-caching=false
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+endif
+
+# Small register arrays become flops and hierarchical runs mark the units they keep
+export SYNTH_CANONICALIZE_TCL = $(ESN_ROOT)/syn/canonicalize.tcl
 export ADDER_MAP_FILE :=
 
 # RAM wrappers over 4,096 bits become tiles of these macros
@@ -29,3 +40,4 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+

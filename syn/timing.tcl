@@ -15,6 +15,12 @@ if {[catch {open $stat_name} stat_file]} {
 set stat [read $stat_file]
 close $stat_file
 
+# A hierarchical netlist is counted in the report's totals over the whole hierarchy
+set hierarchy_start [string first "=== design hierarchy ===" $stat]
+if {$hierarchy_start >= 0} {
+  set stat [string range $stat $hierarchy_start end]
+}
+
 if {![regexp -line {^\s*(\d+)\s+\S+\s+cells\s*$} $stat -> cells]} {
   fail "no cell count in $stat_name"
 }
