@@ -35,7 +35,7 @@ UNIT_LOGS := $(BUILD)/unit/logs
 # Parts of the test target, the longest first; an included test list adds its own
 TEST_PARTS := test-top model-check unit
 
-.PHONY: all lint elab test unit mutants mutants-ci synth clean
+.PHONY: all lint elab test unit mutants mutants-ci synth pnr clean
 
 # Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
@@ -116,6 +116,21 @@ synth-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
 	TMPDIR=/tmp $(SYN_FLOW) synth
 	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
+
+# ASAP7 layout through the same flow and constraints, from floorplan to the final reports. A
+# block past 40,000 cells does not fit the flow's memory on a 24 GB machine and is laid out unit
+# by unit. syn/corners.tcl reports each corner's slack, and syn/pnr_report.py sums the reports up.
+PNR_TOP ?= esn_commit
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  ESN_ROOT=$(CURDIR) SYN_TOP=$* WORK_HOME=$(abspath $(BUILD))/pnr FLOW_VARIANT=base NUM_CORES=$(JOBS)
+
+pnr: $(addprefix pnr-,$(PNR_TOP))
+
+pnr-%:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	TMPDIR=/tmp $(PNR_FLOW) finish
+	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/corners.tcl) RUN_LOG_NAME_STEM=corners
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr asap7 $* base
 
 clean:
 	rm -rf $(BUILD)

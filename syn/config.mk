@@ -41,3 +41,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
+# Timing repair after clock tree synthesis and global routing may add as many buffers as the hold
+# fixes at the ports need
+export PRE_CTS_TCL = $(ESN_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ESN_ROOT)/syn/hold_repair.tcl

@@ -1,0 +1,48 @@
+# Setup and hold slack of the routed block at each corner, with the extracted parasitics
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+proc fail {message} {
+  puts "corners $::env(DESIGN_NAME): $message"
+  exit 1
+}
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  fail "no parasitics $spef"
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+# Worst slack, total negative slack and failing endpoints of one check at one corner
+#
+# Each query frees the paths of the one before, so a path's slack is read before the next query.
+proc check_slack {delay scene} {
+  set worst_paths [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1]
+  if {[llength $worst_paths] == 0} {
+    fail "no $delay path at $scene"
+  }
+  set worst [[lindex $worst_paths 0] slack]
+  set total 0.0
+  set count 0
+  foreach path_end [find_timing_paths -path_delay $delay -scenes $scene \
+    -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0] {
+    set slack [$path_end slack]
+    if {$slack < 0} {
+      set total [expr {$total + $slack}]
+      incr count
+    }
+  }
+  return [list [sta::format_time $worst 1] [sta::format_time $total 1] $count]
+}
+
+set report_name $::env(REPORTS_DIR)/6_corners.rpt
+set report [open $report_name w]
+foreach scene $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    lassign [check_slack $delay $scene] worst total count
+    puts $report "$check $scene worst slack $worst ps, total negative slack $total ps, failing endpoints $count"
+  }
+}
+close $report
+puts [exec cat $report_name]
