@@ -341,7 +341,10 @@ In the target layer's drain this is the limit that matters. The last context
 of the last tile commits only after its last add, and its final membranes are
 2,048 beats (four groups of 256 entries of two beats), written at one beat per
 cycle at best. No output row of a context is final before the context's last
-pair, because every pair walks every row of the tile.
+pair, because every pair walks every row of the tile. Longer runs took the
+drain from 2,332 to 2,241 cycles in ``make tb-perf_target``, and most of what
+is left above the 2,048 beats is the DMA's idle cycle per request, the first
+burst's buffering before its ``AW`` and the last write response.
 
 The membrane address needs no multiply in the row pipeline. The group's first
 block address, ``membrane_base + g * membrane_ob_stride``, is registered while
