@@ -109,9 +109,12 @@ def main():
                     hit += 1
         toggle_total, toggle_hit = toggles.get(unit, [0, 0])
         if total == 0:
-            # A unit without line points is a package or a model with no procedural code
+            # A unit with no line point is wiring, or a package. One with no point at all was
+            # never simulated, unless it is a package.
             print(f"{unit:<28} {'-':>6} {'-':>6} {excluded:>5} {'-':>7} {toggle_total:>8} "
                   f"{(100.0 * toggle_hit / toggle_total if toggle_total else 0):>7.1f}%")
+            if toggle_total == 0 and not unit.endswith("_pkg.sv"):
+                failed.append(f"{unit} has no coverage data")
             continue
         percent = 100.0 * hit / total
         toggle_percent = 100.0 * toggle_hit / toggle_total if toggle_total else 0.0
@@ -125,11 +128,10 @@ def main():
         print(f"{unit:<28} {total:>6} {hit:>6} {excluded:>5} {percent:>6.1f}% {toggle_total:>8} "
               f"{toggle_percent:>7.1f}%  {listed}")
         if percent < args.minimum:
-            failed.append(f"{unit} {percent:.1f}%")
+            failed.append(f"{unit} {percent:.1f}% of lines, below {args.minimum:g}%")
     for line in failed:
-        print(f"coverage: FAIL {line} of lines, below {args.minimum:g}%")
-    print(f"coverage: {len(units) - len(failed)} units at or above {args.minimum:g}% of lines, "
-          f"{len(failed)} below")
+        print(f"coverage: FAIL {line}")
+    print(f"coverage: {len(units) - len(failed)} units passed, {len(failed)} failed")
     return 1 if failed else 0
 
 
