@@ -378,6 +378,17 @@ module tb_binner;
       errors++;
     end
 
+    // The unlisted word 0x13C, and the unused bits of BIN_STATUS and BIN_SHAPE, read as zero
+    read_reg(15, counters[0]);
+    read_reg(1, counters[1]);
+    read_reg(4, counters[2]);
+    if (counters[0] != '0 || (counters[1] & ~32'h0001_1F0F) != '0
+        || (counters[2] & ~32'h0F1F_FFFF) != '0) begin
+      $error("reserved bits %h %h %h, expected zero", counters[0],
+             counters[1] & ~32'h0001_1F0F, counters[2] & ~32'h0F1F_FFFF);
+      errors++;
+    end
+
     if (errors == 0) $display("PASS tb_binner: %0d inferences, %0d events", inference, ref_events);
     else $display("FAIL tb_binner: %0d errors", errors);
     $finish;
