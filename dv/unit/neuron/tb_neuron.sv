@@ -5,7 +5,7 @@ module tb_neuron;
   import esn_pkg::*;
   import esn_write_sink_pkg::*;
 
-  localparam int unsigned GroupIndex = 1;
+  localparam int unsigned GroupIndex = 2;
   localparam int unsigned Seed = 32'h5EED_0001;
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned NumRuns = 40;
