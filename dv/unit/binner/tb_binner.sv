@@ -13,6 +13,7 @@ module tb_binner;
   localparam logic [31:0] Set1Base = 32'h0002_0000;
   localparam logic [31:0] TStride = 32'h0000_1000;
   localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned WatchdogCycles = 4 * MaxCycles;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -266,6 +267,13 @@ module tb_binner;
     @(negedge clk_i);
     regs_write = 1'b0;
   endtask
+
+  // The stream loop waits on tready without a limit, so the whole run has a cycle watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk_i);
+    $display("FAIL tb_binner: watchdog after %0d cycles", WatchdogCycles);
+    $fatal(1, "tb_binner watchdog");
+  end
 
   task automatic read_reg(int unsigned index, output logic [31:0] data);
     @(negedge clk_i);
