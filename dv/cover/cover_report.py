@@ -61,9 +61,14 @@ def main():
     missing = []
     known = []
     for pattern, tests, note in read_points(args.points):
+        # "any:" asks for a hit in at least one of the bins the pattern matches
+        anyof = pattern.startswith("any:")
+        pattern = pattern[4:] if anyof else pattern
         bins = [name for name in names if fnmatch.fnmatchcase(name, pattern)]
         if not bins and "*" not in pattern and "?" not in pattern:
             bins = [pattern]
+        if anyof:
+            bins = [pattern] if not any(totals[name] for name in bins) else []
         for name in bins:
             if totals[name]:
                 continue

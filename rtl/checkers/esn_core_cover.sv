@@ -45,7 +45,7 @@ module esn_core_cover
   localparam int unsigned NumStates = 12;
   localparam int unsigned NumCodes = 8;
   localparam int unsigned NumTimestepBins = 7;
-  localparam int unsigned NumSparsityBins = 6;
+  localparam int unsigned NumSparsityBins = 8;
   localparam int unsigned NumChannelBins = 5;
 
   localparam int unsigned StateCheckDone = 5;
@@ -75,8 +75,9 @@ module esn_core_cover
       "Aborted"
   };
   string timestep_bin_name[NumTimestepBins] = '{"1", "2", "3_4", "5_8", "9_16", "17_31", "32"};
+  real sparsity_bin_low[NumSparsityBins] = '{0.0, 0.45, 0.6, 0.8, 0.85, 0.93, 0.95, 0.985};
   string sparsity_bin_name[NumSparsityBins] = '{
-      "below_50", "50_70", "70_90", "90_95", "95_99", "99_up"
+      "below_45", "45_60", "60_80", "80_85", "85_93", "93_95", "95_98.5", "98.5_up"
   };
   string channel_bin_name[NumChannelBins] = '{"1", "16", "17", "512", "other"};
 
@@ -238,13 +239,13 @@ module esn_core_cover
           empty_stream_count++;
         end
         if (positions > 0.0) begin
+          int bin;
           sparsity = 1.0 - real'(layer_codewords) / positions;
-          if (sparsity < 0.5) sparsity_count[0]++;
-          else if (sparsity < 0.7) sparsity_count[1]++;
-          else if (sparsity < 0.9) sparsity_count[2]++;
-          else if (sparsity < 0.95) sparsity_count[3]++;
-          else if (sparsity < 0.99) sparsity_count[4]++;
-          else sparsity_count[5]++;
+          bin = 0;
+          for (int b = 1; b < NumSparsityBins; b++) begin
+            if (sparsity >= sparsity_bin_low[b]) bin = b;
+          end
+          sparsity_count[bin]++;
         end
         layer_open = 1'b0;
       end
@@ -262,14 +263,15 @@ module esn_core_cover
     end
   end
 
-  // A context whose SPUs have all finished while an older one still computes. Age counts from
-  // the next slot to be handed out, because slots go out in order.
+  // An SPU that finishes a context while another SPU still runs an older one, and the same for a
+  // context without a single launched event. Age counts from the next slot to be handed out,
+  // because slots go out in order.
   logic [NumContexts-1:0] ctx_events;
-  logic [NumContexts-1:0] ctx_finished;
+  logic [NumContexts-1:0][NumSpus-1:0] done_seen;
 
   initial begin
     ctx_events = '0;
-    ctx_finished = '0;
+    done_seen = '0;
   end
 
   function automatic int slot_age(int slot, ctx_slot_t next_slot);
@@ -279,7 +281,6 @@ module esn_core_cover
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       ctx_events = '0;
-      ctx_finished = '0;
     end else begin
       for (int spu = 0; spu < NumSpus; spu++) begin
         if (spu_events_i[spu] != '0) begin
@@ -287,27 +288,28 @@ module esn_core_cover
         end
       end
       for (int s = 0; s < NumContexts; s++) begin
-        if (ctx_valid_i[s] && spu_done_i[s] == '1 && !ctx_finished[s]) begin
-          logic older_running;
-          older_running = 1'b0;
-          for (int other = 0; other < NumContexts; other++) begin
-            if (other != s && ctx_valid_i[other] && spu_done_i[other] != '1
-                && slot_age(other, alloc_slot_i) < slot_age(s, alloc_slot_i)) begin
-              older_running = 1'b1;
+        for (int spu = 0; spu < NumSpus; spu++) begin
+          if (ctx_valid_i[s] && spu_done_i[s][spu] && !done_seen[s][spu]) begin
+            logic older_running;
+            older_running = 1'b0;
+            for (int other = 0; other < NumContexts; other++) begin
+              if (other != s && ctx_valid_i[other] && spu_done_i[other] != '1
+                  && slot_age(other, alloc_slot_i) < slot_age(s, alloc_slot_i)) begin
+                older_running = 1'b1;
+              end
+            end
+            if (older_running) begin
+              ctx_ahead_count++;
+              if (!ctx_events[s]) empty_ctx_ahead_count++;
             end
           end
-          if (older_running) begin
-            ctx_ahead_count++;
-            if (!ctx_events[s]) empty_ctx_ahead_count++;
-          end
-          ctx_finished[s] = 1'b1;
         end
       end
       if (alloc_fire_i) begin
         ctx_events[alloc_slot_i] = 1'b0;
-        ctx_finished[alloc_slot_i] = 1'b0;
       end
     end
+    done_seen = spu_done_i;
   end
 
   // Stalls on each AXI channel
