@@ -108,15 +108,18 @@ with what their logs show.
      - ``top_psum_hits``
      - ``test-top``
      - 1 x 2 and 2 x 2 maps at 90% to 100% spike density with every lane
-       retained, so the events of a pair land on at most four psum rows. The testbench sees no accumulator address, so that the hits
-       are back to back is argued from the stimulus. ``unit-accum`` drives
-       them cycle by cycle.
+       retained, so the events of a pair land on at most four psum rows.
+       The cover point ``corner.psum_hit_consecutive`` counts the bundles
+       that hit the row written in the cycle before (see Functional cover
+       points). ``unit-accum`` drives them cycle by cycle.
    * - An empty timestep context finishing ahead of a heavy earlier one
      - ``top_contexts``; ``top_review_r2``
      - ``test-top``
      - Timestep 0 at 60% density with empty later timesteps, at T = 4 and
-       T = 8. The order in which contexts finish is not observed at the top
-       level. Commit order is asserted by the scheduler and neuron checkers.
+       T = 8. The cover point ``corner.empty_ctx_ahead`` counts the contexts
+       without an event whose SPUs are all done while an older context
+       still runs. Commit order is asserted by the scheduler and neuron
+       checkers.
    * - Random spike sparsity from 50% to 99%
      - ``top_sparsity``
      - ``test-top``
@@ -155,7 +158,8 @@ with what their logs show.
      - ``test-top``, ``test-top-long``
      - Resets after 30 read bursts with no write, after 5 write beats, and
        at five and three evenly spread points of a run, each with writes
-       under way. The AXI memory is reset with the block.
+       under way. The AXI memory is reset with the block. The cover points
+       ``reset.<state>`` count the sequencer state each reset lands in.
    * - An APB access and a layer start in the first cycle after reset
      - ``top_reset``, ``top_reset_points``, ``top_regs`` (APB phases
        against the end of reset)
@@ -387,72 +391,271 @@ is ignored.
 Mutants
 -------
 
-We check the testbenches themselves with 30 deliberate one-line faults in
-the RTL, listed in ``dv/mutants/mutants.tsv`` with the old text, the new text
+We check the testbenches themselves with deliberate one-line faults in the
+RTL, listed in ``dv/mutants/mutants.tsv`` with the old text, the new text
 and the test that should catch each one. A mutant is a test bug applied to a
 copy of the sources, never a switch in the product. ``dv/mutants/mutants.py
 draw`` takes the lines with ``shuf`` from every RTL file of the two tops
-except the package and the RAM and reset-synchronizer models, 15 from
-control logic (state, valid, ready, enable, clear, count and pointer lines)
-and 15 from the datapath. Each line's fault comes from a fixed list of
-operators: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``&`` and
-``|`` swapped, ``+`` and ``-`` swapped, a comparison made strict or
-non-strict, a constant flipped, a negation dropped or an ``if`` condition
-inverted. Reset branches are not drawn from, because the clear path reloads
-the same flops. The test of a line is the smallest unit testbench that
-compiles its file, or ``tb-top_smoke`` for a file no unit testbench covers.
+except the package and the RAM and reset-synchronizer models. Each line's
+fault comes from a fixed list of operators: ``==`` and ``!=`` swapped,
+``&&`` and ``||`` swapped, ``&`` and ``|`` swapped, ``+`` and ``-``
+swapped, a comparison made strict or non-strict, a constant flipped, a
+negation dropped or an ``if`` condition inverted. Reset branches are not
+drawn from, because the clear path reloads the same flops. The test of a
+line is the smallest unit testbench that compiles its file, else
+``tb-top_smoke`` for a file of ``esn_mem`` and ``sensor-smoke`` for a file
+only ``esn_sensor`` holds.
 
-The table was committed before its first run. A row leaves it only when it
-no longer builds or its line is gone, and a later draw with a new seed only
-adds rows until each kind has 15 live rows again. When the fetch unit, the
-accumulator and the encoder were split and the queues moved to
-``esn_fifo``, the lines of m01, m03, m04, m10, m13 and m28 were gone, so
-those rows left the table and ``mutants.py draw --seed 2`` added m31 to m36.
-The binner's class-count queue moved to ``esn_fifo`` later, so m35 left the
-table too and ``mutants.py draw --seed 3`` added m37. Rows whose line only
-moved to another file keep their fault.
+The first 30 rows were drawn 15 from control logic (state, valid, ready,
+enable, clear, count and pointer lines) and 15 from the datapath. Later
+draws only add rows. ``mutants.py draw --per-unit 2 --seed 4`` topped every
+unit up to two live rows, one of each kind where the unit has both, which
+added m38 to m108 (50 control and 51 data rows in all). A file that is
+mostly wiring (``esn_group``, ``esn_core``, ``esn_binner``, ``esn_sensor``,
+``esn_fetch``, ``esn_accum``, ``esn_widx_decoder``) gives the operators
+fewer than four lines, so in such a file a plain signal on the right of an
+``assign`` or on an input port connection may also be inverted.
+
+A row leaves the table only when it no longer builds or its line is gone.
+When the fetch unit, the accumulator and the encoder were split and the
+queues moved to ``esn_fifo``, the lines of m01, m03, m04, m10, m13 and m28
+were gone, so those rows left the table and ``mutants.py draw --seed 2``
+added m31 to m36. The binner's class-count queue moved to ``esn_fifo``
+later, so m35 left the table too and ``mutants.py draw --seed 3`` added
+m37. Rows whose line only moved to another file keep their fault.
 
 ``make mutants`` copies the sources for every row, finds the line in the
 copy by its old text (in its file, or in the one RTL file it has moved to),
 replaces it and runs the test there. A row is killed only when the testbench
 fails it by its own means: a mismatch against its reference, a checker
 assertion or its cycle watchdog. A build error, a simulator error and the
-wall-clock limit of 2,400 s per row are not kills.
+wall-clock limit of 2,400 s per row are not kills. A build or proof that is
+killed from outside (the compiler or Yosys stopped by a signal, for example
+for want of memory) is reported as an error and says nothing of the row.
 
 A survivor that the table does not waive is then checked for equivalence
 with Yosys. The mutated module and the original are each elaborated with
 their submodules and flattened, ``equiv_make`` pairs every named net and
-flop by name, and
-``equiv_simple`` must prove each pair equal from the paired nets and inputs
-that feed it, or ``equiv_status -assert`` fails the row. The flops are cut
-points, so this is a complete proof for any state the two modules share,
-and a fault that only an unreachable state shows stays unproved. A row
-marked equivalent is only proved, not simulated. The check reports the
-killed row m22, whose fault changes a flop input, as not equivalent. A
-survivor fails the target unless the table waives it with a reason, and at
-most two rows may be waived.
+flop by name, and ``equiv_simple`` must prove each pair equal from the
+paired nets and inputs that feed it, or ``equiv_status -assert`` fails the
+row. The flops are cut points, so this is a complete proof for any state
+the two modules share, and a fault that only an unreachable state shows
+stays unproved. A row marked equivalent is only proved, not simulated. The
+check reports the killed row m22, whose fault changes a flop input, as not
+equivalent. A survivor fails the target unless the table waives it with a
+reason, and at most two rows may be waived.
 
 The ``ci`` column marks the rows whose testbench passes on the unchanged
 design. ``make mutants-ci`` runs those rows and is part of the test command.
 The script takes a job slot from make for each row it runs beside its
 first, so the rows fill the slots that the rest of the command leaves free.
+The rows of the wiring tops (m89 to m94 on ``tb-top_smoke``, m107 and m108
+on ``sensor-smoke``) are outside CI, because each needs a build of a whole
+top-level testbench.
 
 Row m08 survived until ``tb_fetch`` gained its broadcast check. The check
 fails when a decoder takes a row as private although it has beat credit
 for the whole row and has had no private row of its own for 40 cycles,
 which the fault causes in the cycle after every end-of-pair entry.
 
-The status column holds each row's result or its waiver. The results below
-are from one run of ``make mutants-ci`` with ``JOBS=2`` on a shared 8-core
-machine, which took 16.8 minutes of wall-clock time for its 29 rows, and
-from ``make mutants MUTANTS=m37`` for the row drawn after it.
+The status column holds each row's result or its waiver. The first 30 rows
+are from one run of ``make mutants-ci`` with ``JOBS=2``, which took 16.8
+minutes for its 29 rows, and from ``make mutants MUTANTS=m37`` for the row
+drawn after it. The rows from m38 on were run with ``make mutants
+MUTANTS=...`` and ``JOBS=2`` on a shared machine that ran out of memory
+several times, so a row whose build was killed was run again.
 
 ==========================  =====  ==========================================
 Result                      Rows   Notes
 ==========================  =====  ==========================================
-Killed by its test          26     m08 only after the broadcast check was
-                                   added to ``tb_fetch``
-Proved equivalent           2      m23 and m26, in 32 s and 2 s
+Killed by its test          78     m08 after the broadcast check of
+                                   ``tb_fetch``; m83, m96 and m99 after the
+                                   checks below
+Proved equivalent           5      m23, m26, m61, m84 and m102
 Waived                      2      m18 and m30, each with its reason in the
                                    table
+Survived, not proved        3      m52, m103 and m104, outside CI
+Not run                     13     m89 to m94, m107 and m108 (top-level
+                                   tests); m62, m63, m68, m73 and m95, whose
+                                   runs had not ended
 ==========================  =====  ==========================================
+
+Three new checks were added to kill survivors. ``tb_binner`` now reads the
+unlisted word 0x13C and the unused bits of ``BIN_STATUS`` and
+``BIN_SHAPE``, which must read as zero (m96). It also has a cycle watchdog
+over the whole run, because its stream loop waits on ``tready`` without a
+limit and m99 hung it. ``tb_neuron`` runs as group 2 instead of group 1, so
+the membrane base of a group whose index has bit 0 clear is checked (m83).
+The base of an odd group is then no longer checked by a unit testbench, only
+at the top level.
+
+m52 makes a one-bit cast narrower inside a subtraction whose width is set by
+its left-hand side, so it should be equivalent, but the proof of
+``esn_sbuf_ring`` did not finish in 20 minutes with the ring's RAM models
+mapped to flops. m103 and m104 change the class-count stream of
+``esn_binner_class``, which ``tb_binner`` never runs. Both need a
+class-stream case in ``tb_binner``. The three rows are marked out of CI
+until they are proved or killed, and ``make mutants`` fails on them. The
+rows of the wiring tops need a build of a top-level testbench each and were
+not run.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``make test`` again with
+Verilator line and toggle coverage into ``build/coverage``, runs the unit
+benches and both top-level lists, lets each run write its own data file,
+merges them with ``verilator_coverage`` and prints one line per RTL unit:
+instrumented lines, lines hit, line and toggle percentages and the numbers
+of the lines left uncovered (``dv/cover/coverage_summary.py``). A unit
+below 90% of its lines fails the target. Lines may be left out of a unit's
+count only through ``dv/cover/coverage_waivers.tsv``, each range with its
+reason. Verilator's ``get_coverage()`` returns 0, so the summary reads the
+data files.
+
+The top-level part of the first run of ``make coverage`` did not complete.
+The shared machine ran out of memory, and the ``esn_mem`` testbench build
+with coverage was stopped by a signal in Verilator's conversion. The
+``esn_sensor`` build was still compiling when we had to stop, so the figures
+below come from the unit testbenches alone (``build/coverage/data``, merged
+and summarized by the same script). The ``encoder``, ``fetch``, ``fifo`` and
+``launch`` unit builds were stopped the same way and were run again into the
+same folder. A unit with no line point is wiring or a package, and a unit
+with no point at all was not simulated by any unit testbench and fails the
+summary. They are the fetch units, ``esn_wfetch``, ``esn_im2col``,
+``esn_spu`` (their unit runs had not ended), and ``esn_group``,
+``esn_core``, ``esn_mem``, ``esn_sensor`` and ``esn_sync_reset``, which only
+the top-level testbenches compile.
+
+===========================  =====  ======  ========  ==========================
+Unit                         Lines  Line %  Toggle %  Lines left uncovered
+===========================  =====  ======  ========  ==========================
+``esn_mask_filter``          114    81.6    99.4      69-71, 107-110, 134,
+                                                      248-250, 272-275, 307-308,
+                                                      373-374, 412-413
+``esn_commit``               56     87.5    93.0      155, 164-165, 195-198
+``esn_gap_row_encoder``      94     85.1    86.4      74-91
+``esn_binner_regs``          53     83.0    53.9      126-131, 149-151
+``esn_binner_scan``          77     85.7    80.6      125-128, 143, 178,
+                                                      235-238, 348
+``esn_binner_sets``          23     69.6    52.5      41-45, 57-58
+``esn_binner_class``         32     59.4    28.6      81-85, 133-136, 146-149
+===========================  =====  ======  ========  ==========================
+
+Every other unit with data reached 90% of its lines, most of them 97% to
+100% (``esn_seq`` 96.8%, ``esn_neuron`` 98.6%, ``esn_tiler`` 99.3%). Some
+of the lines left are clear branches that no unit testbench drives and only
+the top-level abort, error and reset tests can: the core clear of
+``esn_mask_filter`` (69-71) and ``esn_commit`` (164-165), the binner clear
+of ``esn_binner_sets`` (41-45) and the frame stop of ``esn_binner_class``
+(81-85). ``tb_binner`` never toggles enable, flush
+or the class stream (see the README). Line 155 of ``esn_commit`` is the
+default branch of its state decode, which no state reaches. Lines 74 to 91 of
+``esn_gap_row_encoder`` are the EXT-count cases of codeword widths 3 to 7.
+The other lines are not yet explained one by one, and
+``dv/cover/coverage_waivers.tsv`` holds no exclusion. That has to wait for a
+complete run that includes both top-level lists.
+
+Functional cover points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Both top-level testbenches compile ``rtl/checkers/esn_cover_bind.sv``, which
+binds the cover modules below. The unit testbenches do not compile it. Each
+module counts in plain counters that no reset clears and prints one
+``COVER <point> <hits>`` line per point at the end of the simulation. After
+its parts, ``make test`` runs ``make cover-report``
+(``dv/cover/cover_report.py``), which sums the lines over the tests of the
+lists that ran, prints every point with its hits and the tests that hit it,
+and checks the points of ``dv/cover/cover_points.tsv``. Each required point
+names the tests that should reach it, and a point written ``any:<pattern>``
+needs a hit in one of the bins it matches. A point without a hit fails the
+run only when every test named for it ran, unless its note starts with
+``known:`` and gives the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Points
+     - Counted in ``esn_core_cover`` unless noted
+     - When
+   * - ``shape_in.k<k>.s<s>.p<0|1>.wi<w>``, ``shape_out...wo<w>``
+     - Kernel, stride, padding (none or some) and input or output codeword
+       width
+     - Layer start, after the descriptor checks
+   * - ``timesteps.<bin>``, ``cin.<n>``, ``cout.<n>``
+     - T in bins 1, 2, 3 to 4, 5 to 8, 9 to 16, 17 to 31 and 32; channel
+       counts 1, 16, 17, 512 and any other
+     - Layer start
+   * - ``error.<code>.<state>``
+     - Each error code against the sequencer state it lands in
+     - The cycle the flush starts, or the check cycle of a failing
+       descriptor
+   * - ``abort.<state>``, ``reset.<state>``
+     - ``ABORT`` and reset by sequencer state
+     - The abort request; the falling edge of ``rst_ni`` after the block has
+       run
+   * - ``axi_stall.<channel>``, ``stream_stall.aer``, ``stream_stall.cls``
+     - Cycles with valid high and ready low on AR, R, AW, W and B, and on
+       both streams of ``esn_sensor`` (``esn_sensor_cover``)
+     - Every cycle
+   * - ``sparsity.<bin>``, ``corner.empty_stream``
+     - A layer's input sparsity from the codeword counts of the row headers
+       it loads (an EXT codeword counts, so the sparsity is a lower bound),
+       in bins that start at 45%, 60%, 80%, 85%, 93%, 95% and 98.5% around
+       the densities of ``top_sparsity``, and layers whose headers hold no
+       codeword at all
+     - Layer end
+   * - ``corner.pruned_block``
+     - A tile load with an output block that has no mask entry
+     - Tile mask load
+   * - ``corner.stride2_pad_right``, ``corner.stride2_pad_bottom``
+     - Stride 2 with padding where the last output column or row reads past
+       the map
+     - Layer start
+   * - ``corner.ctx_ahead``, ``corner.empty_ctx_ahead``
+     - An SPU done with a context while another SPU still runs an older
+       one, and the same for a context that no SPU has launched an event of
+     - The cycle the SPU reports done
+   * - ``corner.psum_hit_consecutive``
+     - A bundle that hits the psum row written by the bundle of the cycle
+       before (the forward choice of distance 1, ``esn_accum_lanes_cover``)
+     - Stage 2 of every accumulator
+   * - ``corner.ext_last_column``
+     - A zero residual after an EXT codeword that lands on the last column
+       (``esn_gap_decoder_cover``)
+     - Stage 4 of every gap decoder
+
+The cover modules compile with both tops: a Verilator lint of ``esn_sensor``
+with every checker and cover module read in passed, and both top-level
+testbenches pick up ``esn_cover_bind.sv`` from ``rtl/checkers``. No hit count
+has been printed yet, because neither top-level list has run with them on
+this machine (see above), so no point is shown hit so far, including the
+three that the table above used to argue from the stimulus only.
+``make cover-report`` after a run of ``make test`` prints them.
+
+Some required points name a test that no list holds. Each is a case the
+top-level lists still lack:
+
+========================  ====================================================
+Missing test              Points it should reach
+========================  ====================================================
+``top_timesteps_mid``     ``timesteps.9_16`` and ``timesteps.17_31``: a layer
+                          with T between 9 and 31
+``top_abort_states``      ``abort.<state>`` for the descriptor read, the three
+                          check cycles, the flush and its clear, settle and
+                          report cycles, and an abort while idle: ``ABORT``
+                          aimed at each sequencer state
+``top_reset_states``      ``reset.<state>`` for every state but ``Run`` and
+                          ``Idle``: a reset aimed at each sequencer state
+``sensor_class_read_error``  ``error.AxiRead.Idle``: a read error on the
+                          class-count read-back (README known issues)
+========================  ====================================================
+
+The one-cycle states (``CheckRange``, ``CheckShape``, ``CheckDone``,
+``Clear``, ``Settle``, ``Report``) can only be hit by a test that counts
+cycles from a known event, for example from the last descriptor beat. The
+block holds ``rready`` and ``bready`` high once out of reset, so the R and B
+channels never stall. ``axi_stall.r`` and ``axi_stall.b`` are printed but
+not required.
+
