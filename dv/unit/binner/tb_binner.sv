@@ -17,6 +17,7 @@ module tb_binner;
   localparam logic [31:0] Chain0Base = 32'h0000_C000;
   localparam logic [31:0] Chain1Base = 32'h0000_C100;
   localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned WatchdogCycles = 4 * MaxCycles;
   localparam int unsigned QuietCycles = 16;
 
   // Register words
@@ -346,6 +347,13 @@ module tb_binner;
     @(negedge clk_i);
     regs_write = 1'b0;
   endtask
+
+  // The stream loop waits on tready without a limit, so the whole run has a cycle watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk_i);
+    $display("FAIL tb_binner: watchdog after %0d cycles", WatchdogCycles);
+    $fatal(1, "tb_binner watchdog");
+  end
 
   task automatic read_reg(int unsigned index, output logic [31:0] data);
     @(negedge clk_i);
@@ -782,6 +790,19 @@ module tb_binner;
       errors++;
     end
     check_results("end");
+
+    // The unlisted word 0x13C, and the unused bits of BIN_STATUS and BIN_SHAPE, read as zero
+    read_reg(15, counters[0]);
+    read_reg(1, counters[1]);
+    read_reg(4, counters[2]);
+    if (counters[0] != '0 || (counters[1] & ~32'h0001_1F0F) != '0
+        || (counters[2] & ~32'h0F1F_FFFF) != '0) begin
+      $error("reserved bits %h %h %h, expected zero", counters[0],
+             counters[1] & ~32'h0001_1F0F, counters[2] & ~32'h0F1F_FFFF);
+      errors++;
+    end
+
+
     bus.put(1);
 
     if (starts < 6 || toggles == 0 || flushes == 0 || class_frames_done < 2 || ref_chains < 8) begin
