@@ -505,3 +505,38 @@ taken, ``bin_seq_class_done`` ends the chain. A flush stops the requests and
 the queue, but not a word already on the port. The core holds the
 sequencer's flush until that word is taken (``bin_seq_class_held``), because
 the consumer sees the interrupt as the end of a frame that has no ``tlast``.
+
+Synthesis and layout
+--------------------
+
+The OpenROAD flow in ``syn/`` synthesizes a unit flat. A group and the tops
+are too large for that, because the technology mapping of one flat netlist of
+a few million cells does not finish in useful time, so ``esn_group``,
+``esn_core``, ``esn_mem`` and ``esn_sensor`` are synthesized hierarchically.
+``syn/canonicalize.tcl`` marks the units that keep their own module (the
+SPU and its fetch parts, the gap decoder, launch, im2col, mask filter and
+accumulator, the commit, neuron and encoder units and the core's control
+units), and the frontend's instance caching lets every instance with the same
+parameters share one module. The 64 gap decoders are therefore mapped once.
+A unit that takes a group or SPU index (``esn_spu``, ``esn_fetch_pair``,
+``esn_commit``, ``esn_neuron``, ``esn_wfetch``) is mapped once per index.
+The timing step reads the netlist flat, so every path between units is timed
+like any other.
+
+The flow refuses an array over 4,096 bits that is not a RAM wrapper. Two
+arrays exceed that and are not RAMs: the S-Buffer loader's double buffer of
+run state (2 x 2,592 bits) and the ring's per-bank write queues (8 x 552
+bits). The same script maps every array of at most eight entries that is over
+the limit to flops before the check, since the smallest macro has 32 words.
+
+A block is laid out with ``make pnr-<block>``, from the same configuration
+and constraints. The minimum input delay of 20 ps is taken from the ideal
+clock edge, while the flops see the propagated clock, so every port that
+feeds a flop directly needs hold buffers at the fast corner. The resizer's
+default limit on added buffers (20% of the instances) stops that repair
+early, so ``syn/hold_repair.tcl`` raises it to 100% for the repairs after
+clock tree synthesis and global routing. ``syn/corners.tcl`` reports the
+setup and hold slack at each corner with the extracted parasitics, and
+``syn/pnr_report.py`` prints the block's figures from the flow's reports and
+fails on a missing report, on negative slack at either corner or on a routing
+violation.
