@@ -57,7 +57,20 @@ if {![regexp -line {^\S.*\s(-?\d+)\s*$} $summary -> slack]} {
   fail "no setup path in the WC summary:\n$summary"
 }
 
+# Hold at the fast corner, for information only, because the clock is still ideal
+sta::redirect_string_begin
+report_checks -path_delay min -scenes BC -group_path_count 1 -endpoint_path_count 1 \
+  -format summary -digits 0
+set hold_summary [sta::redirect_string_end]
+if {![regexp -line {^\S.*\s(-?\d+)\s*$} $hold_summary -> hold_slack]} {
+  fail "no hold path in the BC summary:\n$hold_summary"
+}
+set hold_failing [llength [find_timing_paths -path_delay min -scenes BC -group_path_count 10000000 \
+  -endpoint_path_count 1 -slack_max 0]]
+
 puts "synth $::env(DESIGN_NAME): cells $cells, macros $macros, worst setup slack $slack ps at WC"
+puts "synth $::env(DESIGN_NAME): worst hold slack $hold_slack ps at BC,\
+  $hold_failing endpoints at or below 0 ps"
 puts $summary
 report_checks -path_delay max -scenes WC -fields {fanout} -digits 0
 
