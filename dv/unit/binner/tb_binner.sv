@@ -801,8 +801,6 @@ module tb_binner;
              counters[1] & ~32'h0001_1F0F, counters[2] & ~32'h0F1F_FFFF);
       errors++;
     end
-
-
     bus.put(1);
 
     if (starts < 6 || toggles == 0 || flushes == 0 || class_frames_done < 2 || ref_chains < 8) begin
