@@ -267,21 +267,47 @@ Accumulator
 
 The accumulator keeps four context banks of 256 rows x 16 lanes x 24 bits,
 each as four sub-banks of 64 rows (sub-bank = ordinal mod 4), and a lane-mask
-store per tile slot written from the mask entries. It issues bundles of up to
-three events per cycle in order, whose columns total at most four and whose
-ordinals lie in different sub-banks. An event with more than four columns
-is issued alone over two beats. Each lane adds the weights of the event's
-active columns when the lane is retained, and a lane whose mask bit is clear
-is neither read nor written. The read-modify-write forwards results still in
-flight, and it does not read an address that a write of the same cycle
-updates (the forwarded value is used instead).
+store per tile slot written from the mask entries. Each cycle it issues one
+bundle: at most four active columns in total and at most one event per
+sub-bank. Each lane adds the weights of the event's active columns when the
+lane is retained, and a lane whose mask bit is clear is neither read nor
+written. The read-modify-write forwards results still in flight, and it does
+not read an address that a write of the same cycle updates (the forwarded
+value is used instead).
 
-The issue stage (``esn_accum_issue``) holds the event queue and up to three
-weight sets, and builds each bundle. The lanes (``esn_accum_lanes``) take a
-bundle one cycle later with its lane masks, read the psums, add the weights in
-one stage and accumulate in the next, then write. The weight set of a pair is
-read by the adder trees two cycles after its last bundle was issued, and only
-then is it released to the issue stage.
+The issue stage (``esn_accum_issue``) holds an event queue of eight entries
+and up to three weight sets, and builds each bundle from the first five queue
+entries of the current pair, in queue order:
+
+- An event is taken whole when its active columns fit beside those already
+  taken.
+- The first event that does not fit is split. Its lowest columns fill the
+  bundle to four, and the entry stays queued with the columns not yet issued,
+  so its tail leads a later bundle.
+- An event whose sub-bank an earlier queued event holds is passed over, and
+  it keeps its sub-bank from every later event. The hits of one psum row are
+  therefore issued in queue order, and a split event's tail is always the next
+  use of its row.
+- A bundle never reaches past the entry that ends the pair. That entry is
+  taken only after every earlier entry of the pair has left, and a split
+  keeps the pair end on the tail, so the pair end, the move to the next weight
+  set and the weight-set release all go with the pair's last columns.
+
+For example, with queued events A (ordinal 5, three columns), B (ordinal 9,
+two columns) and C (ordinal 6, one column), the bundle takes A whole. B is
+passed over because A holds sub-bank 1, and C is taken, which makes four
+columns. The next bundle starts with B. Had A carried five columns, the
+bundle would have held its lowest four alone, and the next one would start
+with A's last column, then B.
+
+The sub-bank stays a function of the ordinal alone, because the commit unit
+reads psum row ``ordinal`` of both SPUs. The lanes (``esn_accum_lanes``) take
+a bundle one cycle later with its lane masks, read the psums, add the weights
+in one stage and accumulate in the next, then write. A tail issued in the
+cycle after its head reads a row that is still in flight and takes the
+forwarded sum. The weight set of a pair is read by the adder trees two cycles
+after its last bundle was issued, and only then is it released to the issue
+stage.
 
 At ``pair_end`` the accumulator moves to the next weight set. When a pair
 with ``ctx_end`` has left the pipeline and every write of that context has

@@ -110,7 +110,11 @@ with what their logs show.
      - 1 x 2 and 2 x 2 maps at 90% to 100% spike density with every lane
        retained, so the events of a pair land on at most four psum rows. The testbench sees no accumulator address, so that the hits
        are back to back is argued from the stimulus. ``unit-accum`` drives
-       them cycle by cycle.
+       them cycle by cycle and fails unless bundles split events (at the
+       queue head, behind it and on a pair's last event), pass events over
+       for a held sub-bank, hold four events, and issue a split event's
+       tail to the same psum row in the next cycle. ``unit-spu`` requires
+       splits, tails and events passed over in each SPU.
    * - An empty timestep context finishing ahead of a heavy earlier one
      - ``top_contexts``; ``top_review_r2``
      - ``test-top``

@@ -1,7 +1,9 @@
 // Bundle issue of the accumulator. Events from the mask filter wait in a short queue, and each
-// cycle we issue a bundle of up to three of them with at most four active columns and one event
-// per psum sub-bank. The weight sets of the pairs in flight are held here until the
-// read-modify-write lanes have read the last bundle of each pair.
+// cycle we issue a bundle with at most four active columns and one event per psum sub-bank,
+// taken from the first few entries of the queue. An event whose sub-bank an earlier queued event
+// holds is passed over, and an event that does not fit whole is split, its remaining columns
+// staying queued for the next bundle. The weight sets of the pairs in flight are held here until
+// the read-modify-write lanes have read the last bundle of each pair.
 module esn_accum_issue
   import esn_pkg::*;
 #(
@@ -40,7 +42,10 @@ module esn_accum_issue
 );
 
   localparam int unsigned QueueDepth = 8;
+  localparam int unsigned Window = 5;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned PopWidth = $clog2(Window + 1);
+  localparam int unsigned PushWidth = $clog2(IssueWidth + 1);
   localparam int unsigned WeightCountWidth = $clog2(WeightSets + 1);
   localparam int unsigned SubBankWidth = $clog2(PsumSubBanks);
   localparam int unsigned ColCountWidth = $clog2(NumStreams + 1);
@@ -50,7 +55,8 @@ module esn_accum_issue
   typedef logic [ColCountWidth-1:0] col_count_t;
   typedef logic [WeightIndexWidth-1:0] weight_index_t;
 
-  // One queued event, or a bare pair end when has_event is clear
+  // One queued event, or a bare pair end when has_event is clear. The columns of a split event
+  // are those not yet issued.
   typedef struct packed {
     logic      pair_end;
     logic      has_event;
@@ -59,16 +65,17 @@ module esn_accum_issue
     pair_tag_t tag;
   } queue_entry_t;
 
-  function automatic col_vec_t lowest_cols(col_vec_t cols);
+  // The lowest set columns of cols, as many as room
+  function automatic col_vec_t first_cols(col_vec_t cols, col_count_t room);
     col_vec_t   result;
     col_count_t count;
     result = '0;
     count  = '0;
     for (int col = 0; col < NumStreams; col++) begin
-      if (cols[col] && count < col_count_t'(MaxBundleCols)) begin
+      if (cols[col] && count < room) begin
         result[col] = 1'b1;
-        count       = count + col_count_t'(1);
       end
+      count = count + col_count_t'(cols[col]);
     end
     return result;
   endfunction
@@ -78,12 +85,17 @@ module esn_accum_issue
   assign weight_free = lanes_issue_weight_free_i;
 
   // Event queue
-  queue_entry_t [          QueueDepth-1:0] queue_q;
-  logic         [     QueueCountWidth-1:0] queue_count_q;
-  queue_entry_t [          IssueWidth-1:0] push_entry;
-  logic         [$clog2(IssueWidth+1)-1:0] push_count;
-  logic         [$clog2(IssueWidth+1)-1:0] pop_count;
-  logic                                    push;
+  queue_entry_t [QueueDepth-1:0] queue_q;
+  queue_entry_t [QueueDepth-1:0] queue_d;
+  logic [QueueCountWidth-1:0] queue_count_q;
+  queue_entry_t [IssueWidth-1:0] push_entry;
+  logic [PushWidth-1:0] push_count;
+  logic [PopWidth-1:0] pop_count;
+  logic push;
+  logic [Window-1:0] take;
+  logic [Window-1:0] take_part;
+  col_vec_t part_cols;
+  logic issue;
 
   assign accum_filter_ready_o = queue_count_q <= QueueCountWidth'(QueueDepth - IssueWidth);
   assign push = filter_accum_valid_i && accum_filter_ready_o;
@@ -122,17 +134,34 @@ module esn_accum_issue
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int position = 0; position < QueueDepth; position++) begin
-      if (position + int'(pop_count) < int'(queue_count_q)) begin
-        queue_q[position] <= queue_q[position+int'(pop_count)];
-      end else if (push) begin
-        for (int input_index = 0; input_index < IssueWidth; input_index++) begin
-          if (position + int'(pop_count) == int'(queue_count_q) + input_index) begin
-            queue_q[position] <= push_entry[input_index];
-          end
+  // Entries left in the window close up in order, the rest shift by the pop count and the
+  // pushed entries follow. A split entry keeps only its remaining columns.
+  always_comb begin
+    int unsigned kept;
+
+    queue_d = queue_q;
+    kept    = 0;
+    for (int source = 0; source < QueueDepth; source++) begin
+      if (source < int'(queue_count_q) && !(source < Window && take[source])) begin
+        queue_d[kept] = queue_q[source];
+        if (source < Window && take_part[source]) begin
+          queue_d[kept].cols = queue_q[source].cols & ~part_cols;
+        end
+        kept++;
+      end
+    end
+    if (push) begin
+      for (int input_index = 0; input_index < IssueWidth; input_index++) begin
+        if (kept + input_index < QueueDepth) begin
+          queue_d[kept+input_index] = push_entry[input_index];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue || push) begin
+      queue_q <= queue_d;
     end
   end
 
@@ -190,16 +219,14 @@ module esn_accum_issue
   end
 
   // Stage 0: bundle issue
-  logic                             beat_second_q;
   col_vec_t                         head_col_valid;
-  col_vec_t      [  IssueWidth-1:0] head_active;
-  col_count_t    [  IssueWidth-1:0] head_count;
-  sub_bank_t     [  IssueWidth-1:0] head_sub_bank;
-  logic          [  IssueWidth-1:0] head_present;
-  logic          [  IssueWidth-1:0] take;
-  logic                             head_wide;
+  col_vec_t      [      Window-1:0] head_active;
+  col_count_t    [      Window-1:0] head_count;
+  sub_bank_t     [      Window-1:0] head_sub_bank;
+  logic          [      Window-1:0] head_present;
+  logic          [      Window-1:0] head_first;
+  logic          [      Window-1:0] head_in_pair;
   logic                             lane_collision;
-  logic                             issue;
   accum_bundle_t                    s0_bundle;
   logic          [PsumSubBanks-1:0] s0_way_valid;
   row_t          [PsumSubBanks-1:0] s0_way_row;
@@ -207,16 +234,27 @@ module esn_accum_issue
 
   assign head_col_valid = weight_set_q[weight_issue_q].col_valid;
 
+  // Per entry, without the greedy choice: its columns, whether it is the first queued event of
+  // its sub-bank, and whether it lies before or at the pair end
   always_comb begin
-    col_count_t cols_taken;
-    logic       banks_free;
+    logic open;
 
     lane_collision = 1'b0;
-    for (int position = 0; position < IssueWidth; position++) begin
+    open = 1'b1;
+    for (int position = 0; position < Window; position++) begin
       head_present[position]  = QueueCountWidth'(position) < queue_count_q;
       head_active[position]   = queue_q[position].cols & head_col_valid;
       head_count[position]    = col_count_t'($countones(head_active[position]));
       head_sub_bank[position] = queue_q[position].ordinal[SubBankWidth-1:0];
+      head_in_pair[position]  = open && head_present[position];
+      open = open && !queue_q[position].pair_end;
+
+      head_first[position] = 1'b1;
+      for (int earlier = 0; earlier < position; earlier++) begin
+        if (queue_q[earlier].has_event && head_sub_bank[earlier] == head_sub_bank[position]) begin
+          head_first[position] = 1'b0;
+        end
+      end
 
       // Stall while the lane-mask store writes a row that this bundle may read
       if (head_present[position] && queue_q[position].has_event && mask_write_valid_i
@@ -225,84 +263,73 @@ module esn_accum_issue
         lane_collision = 1'b1;
       end
     end
+  end
 
-    issue = head_present[0] && weight_pending_q != '0 && !sweep_busy_i && !lane_collision;
-    head_wide = queue_q[0].has_event && head_count[0] > col_count_t'(MaxBundleCols);
+  assign issue = head_present[0] && weight_pending_q != '0 && !sweep_busy_i && !lane_collision;
 
-    // Greedy in queue order, never past a pair end
-    take = '0;
-    take[0] = issue;
-    cols_taken = head_count[0];
-    for (int position = 1; position < IssueWidth; position++) begin
-      banks_free = 1'b1;
-      for (int earlier = 0; earlier < position; earlier++) begin
-        if (queue_q[earlier].has_event && head_sub_bank[earlier] == head_sub_bank[position]) begin
-          banks_free = 1'b0;
+  // Greedy in queue order. An event passed over keeps its sub-bank from later events, so the
+  // hits of one psum row stay in order, and the pair end is taken only after every earlier
+  // entry. The first event that does not fit whole fills the bundle with its lowest columns.
+  always_comb begin
+    col_count_t cols_taken;
+    logic       all_before;
+    logic       full;
+
+    take       = '0;
+    take_part  = '0;
+    part_cols  = '0;
+    cols_taken = '0;
+    all_before = 1'b1;
+    full       = !issue;
+    for (int position = 0; position < Window; position++) begin
+      if (!full && head_in_pair[position]) begin
+        if (!queue_q[position].has_event) begin
+          take[position] = all_before;
+        end else if (head_first[position] && (all_before || !queue_q[position].pair_end)) begin
+          if (cols_taken + head_count[position] <= col_count_t'(MaxBundleCols)) begin
+            take[position] = 1'b1;
+            cols_taken = cols_taken + head_count[position];
+          end else begin
+            take_part[position] = cols_taken < col_count_t'(MaxBundleCols);
+            part_cols = first_cols(head_active[position], col_count_t'(MaxBundleCols) - cols_taken);
+            full = 1'b1;
+          end
         end
       end
-      if (take[position-1] && head_present[position] && !head_wide
-          && !queue_q[position-1].pair_end
-          && (!queue_q[position].has_event
-              || (banks_free && cols_taken + head_count[position]
-                  <= col_count_t'(MaxBundleCols)))) begin
-        take[position] = 1'b1;
-      end
-      cols_taken = cols_taken + head_count[position];
+      all_before = all_before && take[position];
     end
   end
 
   always_comb begin
-    int unsigned last_taken;
-    col_vec_t    beat_cols;
-
     s0_way_valid = '0;
     s0_way_row   = '0;
     s0_way_cols  = '0;
-    last_taken   = 0;
-    beat_cols    = '0;
+    pop_count    = '0;
 
-    for (int position = 0; position < IssueWidth; position++) begin
-      if (take[position]) begin
-        last_taken = position;
-        beat_cols  = head_active[position];
-        if (position == 0 && head_wide) begin
-          beat_cols = beat_second_q ? beat_cols & ~lowest_cols(beat_cols) : lowest_cols(beat_cols);
-        end
-        if (queue_q[position].has_event && beat_cols != '0) begin
-          s0_way_valid[head_sub_bank[position]] = 1'b1;
-          s0_way_row[head_sub_bank[position]]   = row_t'(queue_q[position].ordinal >> SubBankWidth);
-          s0_way_cols[head_sub_bank[position]]  = beat_cols;
-        end
+    for (int position = 0; position < Window; position++) begin
+      if (queue_q[position].has_event
+          && ((take[position] && head_count[position] != '0) || take_part[position])) begin
+        s0_way_valid[head_sub_bank[position]] = 1'b1;
+        s0_way_row[head_sub_bank[position]] = row_t'(queue_q[position].ordinal >> SubBankWidth);
+        s0_way_cols[head_sub_bank[position]]  = take_part[position] ? part_cols
+                                                                    : head_active[position];
       end
+      pop_count = pop_count + PopWidth'(take[position]);
     end
 
     s0_bundle.valid     = issue;
-    s0_bundle.pair_end  = queue_q[last_taken].pair_end && !(head_wide && !beat_second_q);
-    s0_bundle.ctx_end   = queue_q[last_taken].tag.ctx_end;
+    s0_bundle.pair_end  = 1'b0;
+    s0_bundle.ctx_end   = queue_q[0].tag.ctx_end;
     s0_bundle.ctx_slot  = queue_q[0].tag.ctx_slot;
     s0_bundle.tile_slot = queue_q[0].tag.tile_slot;
-
-    if (!issue || (head_wide && !beat_second_q)) begin
-      pop_count = '0;
-    end else begin
-      pop_count = '0;
-      for (int position = 0; position < IssueWidth; position++) begin
-        pop_count = pop_count + ($clog2(IssueWidth + 1))'(take[position]);
+    for (int position = 0; position < Window; position++) begin
+      if (take[position] && queue_q[position].pair_end) begin
+        s0_bundle.pair_end = 1'b1;
       end
     end
   end
 
   assign weight_issue_done = issue && s0_bundle.pair_end;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_second_q <= 1'b0;
-    end else if (clear_i) begin
-      beat_second_q <= 1'b0;
-    end else if (issue && head_wide) begin
-      beat_second_q <= !beat_second_q;
-    end
-  end
 
   // Outputs
   assign issue_lanes_bundle_o = s0_bundle;

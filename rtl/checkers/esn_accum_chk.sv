@@ -3,6 +3,7 @@ module esn_accum_chk
   import esn_pkg::*;
 #(
     parameter  int unsigned StageCount = 5,
+    parameter  int unsigned Window     = 5,
     localparam int unsigned RowWidth   = $clog2(PsumSubBankRows)
 ) (
     input logic                                           clk_i,
@@ -25,6 +26,18 @@ module esn_accum_chk
     input ctx_slot_t                                      commit_ctx_slot,
     input logic                                           sweep_busy,
     input logic                                           issue,
+    input logic          [      Window-1:0]               issue_take,
+    input logic          [      Window-1:0]               issue_take_part,
+    input logic          [      Window-1:0]               queue_has_event,
+    input logic          [      Window-1:0]               queue_pair_end,
+    input ordinal_t      [      Window-1:0]               queue_ordinal,
+    input logic                                           issue_pair_end,
+    input logic          [PsumSubBanks-1:0]               issue_way_valid,
+    input logic          [PsumSubBanks-1:0][RowWidth-1:0] issue_way_row,
+    input col_vec_t      [PsumSubBanks-1:0]               issue_way_cols,
+    input logic                                           weight_free,
+    input logic                                           s2_valid,
+    input logic                                           s2_pair_end,
     input logic          [             3:0]               queue_count_q,
     input logic          [             1:0]               push_count,
     input logic                                           s1_tile_slot,
@@ -115,6 +128,82 @@ module esn_accum_chk
   no_commit_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(sweep_busy && group_accum_commit_valid_i));
+
+  // Bundle rules at issue
+  logic        [Window-1:0] window_present;
+  logic        [Window-1:0] window_used;
+  logic        [Window-1:0] window_before_end;
+  int unsigned              bundle_cols;
+
+  always_comb begin
+    logic open;
+    open = 1'b1;
+    for (int position = 0; position < Window; position++) begin
+      window_present[position]    = 4'(position) < queue_count_q;
+      window_used[position]       = issue_take[position] || issue_take_part[position];
+      window_before_end[position] = open;
+      open                        = open && !(window_present[position] && queue_pair_end[position]);
+    end
+    bundle_cols = 0;
+    for (int way = 0; way < PsumSubBanks; way++) begin
+      if (issue_way_valid[way]) bundle_cols += $countones(issue_way_cols[way]);
+    end
+  end
+
+  // At most four weights per lane per cycle
+  bundle_cols_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !issue || bundle_cols <= MaxBundleCols)
+  else $error("bundle of %0d columns", bundle_cols);
+
+  // Only queued entries are used, an entry whole or in part, and only one entry in part
+  bundle_takes_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (window_used & ~window_present) == '0 && (issue_take & issue_take_part) == '0
+      && $onehot0(
+      issue_take_part
+  ) && (issue || window_used == '0));
+
+  // Every event leaves on the way of its sub-bank, at the row of its ordinal, and a part
+  // always carries columns
+  for (genvar position = 0; position < Window; position++) begin : gen_window
+    event_on_its_way :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(issue_take_part[position] || (issue_take[position] && queue_has_event[position]
+          && issue_way_valid[queue_ordinal[position][1:0]]))
+        || (issue_way_valid[queue_ordinal[position][1:0]]
+            && issue_way_row[queue_ordinal[position][1:0]] == queue_ordinal[position][OrdinalWidth-1:2]
+            && issue_way_cols[queue_ordinal[position][1:0]] != '0));
+
+    // A bundle ends at a pair end, so a tail never meets the next pair's events
+    bundle_within_pair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !window_used[position] || window_before_end[position]);
+
+    // Hits of one psum row stay in order: an event is used only when no earlier queued event
+    // of its sub-bank stays behind
+    for (genvar earlier = 0; earlier < position; earlier++) begin : gen_earlier
+      sub_bank_order :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(window_used[position] && queue_has_event[position] && queue_has_event[earlier]
+            && queue_ordinal[earlier][1:0] == queue_ordinal[position][1:0]
+            && !issue_take[earlier]));
+    end
+
+    // The pair end goes with the pair's last columns, after every earlier entry
+    pair_end_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(issue_take[position] && queue_pair_end[position])
+        || (issue_take_part == '0 && &issue_take[position:0]));
+  end
+
+  bundle_pair_end_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !issue || issue_pair_end == ((issue_take & queue_pair_end) != '0));
+
+  // A weight set is released only by the last bundle of its pair
+  weight_free_at_pair_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !weight_free || (s2_valid && s2_pair_end));
 
   // Event queue room
   queue_no_overflow :

@@ -74,6 +74,36 @@ module esn_bind;
       .commit_ctx_slot(group_accum_commit_i.ctx_slot),
       .sweep_busy(sweep_busy),
       .issue(u_issue.issue),
+      .issue_take(u_issue.take),
+      .issue_take_part(u_issue.take_part),
+      .queue_has_event({
+        u_issue.queue_q[4].has_event,
+        u_issue.queue_q[3].has_event,
+        u_issue.queue_q[2].has_event,
+        u_issue.queue_q[1].has_event,
+        u_issue.queue_q[0].has_event
+      }),
+      .queue_pair_end({
+        u_issue.queue_q[4].pair_end,
+        u_issue.queue_q[3].pair_end,
+        u_issue.queue_q[2].pair_end,
+        u_issue.queue_q[1].pair_end,
+        u_issue.queue_q[0].pair_end
+      }),
+      .queue_ordinal({
+        u_issue.queue_q[4].ordinal,
+        u_issue.queue_q[3].ordinal,
+        u_issue.queue_q[2].ordinal,
+        u_issue.queue_q[1].ordinal,
+        u_issue.queue_q[0].ordinal
+      }),
+      .issue_pair_end(u_issue.s0_bundle.pair_end),
+      .issue_way_valid(u_issue.s0_way_valid),
+      .issue_way_row(u_issue.s0_way_row),
+      .issue_way_cols(u_issue.s0_way_cols),
+      .weight_free(u_issue.weight_free),
+      .s2_valid(u_lanes.s2_bundle_q.valid),
+      .s2_pair_end(u_lanes.s2_bundle_q.pair_end),
       .queue_count_q(u_issue.queue_count_q),
       .push_count(u_issue.push_count),
       .s1_tile_slot(u_lanes.s1_bundle_q.tile_slot),

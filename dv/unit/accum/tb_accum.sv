@@ -592,6 +592,69 @@ module tb_accum;
     end
   end
 
+  // Packing coverage, counted at the issue stage and the psum read
+  int unsigned cover_split = 0;
+  int unsigned cover_split_behind = 0;
+  int unsigned cover_split_pair_end = 0;
+  int unsigned cover_split_repeat = 0;
+  int unsigned cover_passed_over = 0;
+  int unsigned cover_four_events = 0;
+  int unsigned cover_row_repeat = 0;
+  logic split_q = 1'b0;
+  ctx_slot_t split_ctx_q;
+  ordinal_t split_ordinal_q;
+  logic [PsumSubBanks-1:0] read_way_q = '0;
+  ctx_slot_t read_ctx_q;
+  logic [PsumSubBanks-1:0][5:0] read_row_q;
+
+  always @(posedge clk) begin
+    if (rst_n && !core_all_clear && u_dut.u_issue.issue) begin
+      automatic logic [4:0] take = u_dut.u_issue.take;
+      automatic logic [4:0] part = u_dut.u_issue.take_part;
+      automatic logic left = 1'b0;
+      automatic int unsigned ways = 0;
+      for (int position = 0; position < 5; position++) begin
+        if ((take[position] || part[position]) && left) cover_passed_over++;
+        if (!take[position] && !part[position] && u_dut.u_issue.head_present[position]
+            && u_dut.u_issue.head_in_pair[position]) begin
+          left = 1'b1;
+        end
+        if (part[position]) begin
+          cover_split++;
+          if (position != 0) cover_split_behind++;
+          if (u_dut.u_issue.queue_q[position].pair_end) cover_split_pair_end++;
+        end
+      end
+      for (int way = 0; way < PsumSubBanks; way++) ways += u_dut.u_issue.s0_way_valid[way];
+      if (ways == PsumSubBanks) cover_four_events++;
+      if (split_q && u_dut.u_issue.queue_q[0].tag.ctx_slot == split_ctx_q
+          && u_dut.u_issue.s0_way_valid[split_ordinal_q[1:0]]
+          && u_dut.u_issue.s0_way_row[split_ordinal_q[1:0]] == split_ordinal_q[7:2]) begin
+        cover_split_repeat++;
+      end
+      split_q <= part != '0;
+      for (int position = 0; position < 5; position++) begin
+        if (part[position]) begin
+          split_ctx_q <= u_dut.u_issue.queue_q[position].tag.ctx_slot;
+          split_ordinal_q <= u_dut.u_issue.queue_q[position].ordinal;
+        end
+      end
+    end else begin
+      split_q <= 1'b0;
+    end
+
+    read_way_q <= u_dut.u_lanes.s1_way_valid_q;
+    read_ctx_q <= u_dut.u_lanes.s1_bundle_q.ctx_slot;
+    read_row_q <= u_dut.u_lanes.s1_way_row_q;
+    for (int way = 0; way < PsumSubBanks; way++) begin
+      if (rst_n && u_dut.u_lanes.s1_way_valid_q[way] && read_way_q[way]
+          && read_ctx_q == u_dut.u_lanes.s1_bundle_q.ctx_slot
+          && read_row_q[way] == u_dut.u_lanes.s1_way_row_q[way]) begin
+        cover_row_repeat++;
+      end
+    end
+  end
+
   // Weight stream in pair order
   initial begin : weight_driver
     while (!rst_n) @(negedge clk);
@@ -676,6 +739,15 @@ module tb_accum;
       errors++;
       $display("ERROR: %0d done pulses, expected %0d", dones_seen, dones_wanted);
     end
+    if (cover_split == 0 || cover_split_behind == 0 || cover_split_pair_end == 0
+        || cover_split_repeat == 0 || cover_passed_over == 0 || cover_four_events == 0
+        || cover_row_repeat == 0) begin
+      errors++;
+      $display(
+          "ERROR: packing not covered: %0d splits (%0d behind the head, %0d of a pair end, %0d followed by the same row), %0d events passed over, %0d bundles of four events, %0d repeated row reads",
+          cover_split, cover_split_behind, cover_split_pair_end, cover_split_repeat,
+          cover_passed_over, cover_four_events, cover_row_repeat);
+    end
     if (sweeps_seen != 2) begin
       errors++;
       $display("ERROR: %0d sweeps seen, expected 2", sweeps_seen);
@@ -683,6 +755,10 @@ module tb_accum;
     if (errors == 0) begin
       $display("PASS tb_accum: seed %0d, %0d jobs, %0d commit reads, %0d adds, %0d cycles", seed,
                jobs.size() + 2, commits_checked, adds_seen, cycle);
+      $display(
+          "tb_accum: %0d splits (%0d behind the head, %0d of a pair end, %0d followed by the same row), %0d events passed over, %0d bundles of four events, %0d repeated row reads",
+          cover_split, cover_split_behind, cover_split_pair_end, cover_split_repeat,
+          cover_passed_over, cover_four_events, cover_row_repeat);
       $finish;
     end else begin
       $display("FAIL tb_accum: %0d errors", errors);

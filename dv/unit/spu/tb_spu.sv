@@ -712,7 +712,62 @@ module tb_spu;
         cycle - start);
   endtask
 
+  // Packing coverage at each accumulator's issue stage
+  int unsigned cover_split[SpusPerGroup];
+  int unsigned cover_split_behind[SpusPerGroup];
+  int unsigned cover_passed_over[SpusPerGroup];
+  int unsigned cover_split_repeat[SpusPerGroup];
+
+  for (genvar spu = 0; spu < SpusPerGroup; spu++) begin : gen_cover
+    logic split_q = 1'b0;
+    ordinal_t split_ordinal_q;
+
+    initial begin
+      cover_split[spu] = 0;
+      cover_split_behind[spu] = 0;
+      cover_passed_over[spu] = 0;
+      cover_split_repeat[spu] = 0;
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && !clear && gen_spu[spu].u_spu.u_accum.u_issue.issue) begin
+        automatic logic [4:0] take = gen_spu[spu].u_spu.u_accum.u_issue.take;
+        automatic logic [4:0] part = gen_spu[spu].u_spu.u_accum.u_issue.take_part;
+        automatic logic left = 1'b0;
+        for (int position = 0; position < 5; position++) begin
+          if ((take[position] || part[position]) && left) cover_passed_over[spu]++;
+          if (!take[position] && !part[position]
+              && gen_spu[spu].u_spu.u_accum.u_issue.head_in_pair[position]) begin
+            left = 1'b1;
+          end
+          if (part[position]) begin
+            cover_split[spu]++;
+            if (position != 0) cover_split_behind[spu]++;
+            split_ordinal_q <= gen_spu[spu].u_spu.u_accum.u_issue.queue_q[position].ordinal;
+          end
+        end
+        if (split_q && gen_spu[spu].u_spu.u_accum.u_issue.s0_way_valid[split_ordinal_q[1:0]]
+            && gen_spu[spu].u_spu.u_accum.u_issue.s0_way_row[split_ordinal_q[1:0]]
+            == split_ordinal_q[7:2]) begin
+          cover_split_repeat[spu]++;
+        end
+        split_q <= part != '0;
+      end else begin
+        split_q <= 1'b0;
+      end
+    end
+  end
+
   task automatic finish_test();
+    for (int spu = 0; spu < SpusPerGroup; spu++) begin
+      $display(
+          "tb_spu: SPU %0d split %0d events (%0d behind the head, %0d followed by the same row) and passed over %0d",
+          spu, cover_split[spu], cover_split_behind[spu], cover_split_repeat[spu],
+          cover_passed_over[spu]);
+      if (cover_split[spu] == 0 || cover_split_behind[spu] == 0 || cover_split_repeat[spu] == 0
+          || cover_passed_over[spu] == 0)
+        fail($sformatf("SPU %0d: bundle packing not covered", spu));
+    end
     if (errors == 0) $display("PASS tb_spu");
     else $display("FAIL tb_spu: %0d errors", errors);
     if (errors != 0) $fatal(1);
