@@ -90,9 +90,10 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
      - At one event per SPU cycle the target layer reaches only 17.5% of
        the 512-add peak.
      - high
-     - Three aligned events per cycle from the merge, bundles of up to three
-       events (at most four columns, distinct sub-banks), four sub-banks per
-       bank, decoders drop positions that cannot map.
+     - Three aligned events per cycle from the merge, bundles of at most
+       four columns and one event per sub-bank, in which an event that does
+       not fit is split and an event of a held sub-bank is passed over, four
+       sub-banks per bank, decoders drop positions that cannot map.
      - ``perf_target`` (measures 31.9%, a listed known failure)
    * - R9
      - Row packets re-read per pair need 3 to 5 beats per cycle across the
