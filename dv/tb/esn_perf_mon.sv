@@ -41,6 +41,39 @@ package esn_perf_pkg;
   longint unsigned start_cycle[NumStartSteps];
   bit start_seen[NumStartSteps];
 
+  // Why an issued bundle took no further entry
+  typedef enum int unsigned {
+    CloseColumns,
+    CloseSubBank,
+    CloseBoth,
+    CloseEntries,
+    CloseQueue,
+    ClosePairEnd,
+    CloseWide,
+    NumCloses
+  } close_e;
+
+  longint unsigned spu_bundles[NumSpus];
+  longint unsigned spu_bundle_events[NumSpus];
+  longint unsigned spu_bundle_split[NumSpus];
+  longint unsigned spu_bundle_cols[NumSpus][MaxBundleCols + 1];
+  longint unsigned spu_bundle_close[NumSpus][NumCloses];
+  longint unsigned spu_wait_weights[NumSpus];
+  longint unsigned spu_wait_other[NumSpus];
+  longint unsigned spu_row_splits[NumSpus];
+
+  function automatic string close_name(close_e reason);
+    case (reason)
+      CloseColumns: return "columns";
+      CloseSubBank: return "sub-bank";
+      CloseBoth:    return "columns and sub-bank";
+      CloseEntries: return "entry limit";
+      CloseQueue:   return "queue empty";
+      ClosePairEnd: return "pair end";
+      default:      return "wide head";
+    endcase
+  endfunction
+
   function automatic string cause_name(cause_e cause);
     case (cause)
       CauseIssue:      return "issuing";
@@ -102,6 +135,65 @@ package esn_perf_pkg;
     end
     $display("%s; %.2f events per issuing cycle", line,
              issue_cycles == 0 ? 0.0 : real'(events) / real'(issue_cycles));
+    report_bundles(test);
+  endfunction
+
+  function automatic void report_bundles(string test);
+    longint unsigned bundles = 0;
+    longint unsigned bundle_events = 0;
+    longint unsigned bundle_split = 0;
+    longint unsigned bundle_cols[MaxBundleCols + 1];
+    longint unsigned bundle_close[NumCloses];
+    longint unsigned issue_wait_weights = 0;
+    longint unsigned issue_wait_other = 0;
+    longint unsigned filter_row_splits = 0;
+    longint unsigned cols = 0;
+    string line;
+
+    foreach (bundle_cols[count]) bundle_cols[count] = 0;
+    foreach (bundle_close[reason]) bundle_close[reason] = 0;
+    for (int unsigned spu = 0; spu < NumSpus; spu++) begin
+      bundles += spu_bundles[spu];
+      bundle_events += spu_bundle_events[spu];
+      bundle_split += spu_bundle_split[spu];
+      foreach (bundle_cols[count]) bundle_cols[count] += spu_bundle_cols[spu][count];
+      foreach (bundle_close[reason]) bundle_close[reason] += spu_bundle_close[spu][reason];
+      issue_wait_weights += spu_wait_weights[spu];
+      issue_wait_other += spu_wait_other[spu];
+      filter_row_splits += spu_row_splits[spu];
+    end
+
+    if (bundles == 0) begin
+      $display("PERF %s: no bundles issued", test);
+      return;
+    end
+    for (int unsigned count = 0; count <= MaxBundleCols; count++)
+    cols += count * bundle_cols[count];
+    $display(
+        "PERF %s: %0d bundles, %.2f events and %.2f columns per bundle, %.3f of bundles carry a split event",
+        test, bundles, real'(bundle_events) / real'(bundles), real'(cols) / real'(bundles),
+        real'(bundle_split) / real'(bundles));
+    line = $sformatf("PERF %s: bundles by columns", test);
+    for (int unsigned count = 0; count <= MaxBundleCols; count++)
+    line = {line, $sformatf(" %0d:%.3f", count, real'(bundle_cols[count]) / real'(bundles))};
+    $display("%s", line);
+    line = $sformatf("PERF %s: bundles closed by", test);
+    for (int unsigned reason = 0; reason < NumCloses; reason++)
+    line = {
+      line,
+      $sformatf(
+          "%s %s %.3f",
+          reason == 0 ? "" : ",",
+          close_name(
+              close_e'(reason)
+          ),
+          real'(bundle_close[reason]) / real'(bundles)
+      )
+    };
+    $display("%s", line);
+    $display(
+        "PERF %s: accumulator queue waiting for weights %0d, other issue stalls %0d, mask filter row splits %0d (SPU cycles)",
+        test, issue_wait_weights, issue_wait_other, filter_row_splits);
   endfunction
 endpackage
 
@@ -203,6 +295,106 @@ module esn_perf_spu_mon
 
 endmodule
 
+// Bundle fill of one SPU's accumulator
+module esn_perf_bundle_mon
+  import esn_pkg::*;
+  import esn_perf_pkg::*;
+#(
+    parameter  int unsigned Spu        = 0,
+    parameter  int unsigned Window     = 5,
+    localparam int unsigned CountWidth = $clog2(NumStreams + 1)
+) (
+    input logic                                        clk_i,
+    input logic                                        issue,
+    input logic                                        split,
+    input logic                                        wide,
+    input logic     [      Window-1:0]                 take,
+    input logic     [      Window-1:0]                 present,
+    input logic     [      Window-1:0]                 has_event,
+    input logic     [      Window-1:0]                 pair_end,
+    input logic     [      Window-1:0][CountWidth-1:0] count,
+    input logic     [      Window-1:0][           1:0] sub_bank,
+    input logic     [PsumSubBanks-1:0]                 way_valid,
+    input col_vec_t [PsumSubBanks-1:0]                 way_cols,
+    input logic                                        queue_waiting,
+    input logic                                        weights_missing,
+    input logic                                        filter_split
+);
+
+  int unsigned events;
+  int unsigned cols;
+  close_e      reason;
+
+  always_comb begin
+    int unsigned position;
+    int unsigned cols_before;
+    logic        over;
+    logic        conflict;
+
+    events = 0;
+    cols   = 0;
+    for (int way = 0; way < PsumSubBanks; way++) begin
+      if (way_valid[way]) begin
+        events++;
+        cols += $countones(way_cols[way]);
+      end
+    end
+
+    // The first entry in queue order that the bundle did not take whole
+    position = Window;
+    for (int index = Window - 1; index >= 0; index--) begin
+      if (!take[index]) position = index;
+    end
+    cols_before = 0;
+    conflict = 1'b0;
+    for (int index = 0; index < Window; index++) begin
+      if (index < position) begin
+        cols_before += count[index];
+        if (has_event[index] && position < Window && sub_bank[index] == sub_bank[position])
+          conflict = 1'b1;
+      end
+    end
+    over = position < Window && cols_before + count[position] > MaxBundleCols;
+
+    if (wide) reason = CloseWide;
+    else if (position == Window) reason = CloseEntries;
+    else if (!present[position]) reason = CloseQueue;
+    else if (position > 0 && pair_end[position-1]) reason = ClosePairEnd;
+    else if (!has_event[position]) reason = CloseEntries;
+    else if (over && conflict) reason = CloseBoth;
+    else if (conflict) reason = CloseSubBank;
+    else reason = CloseColumns;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (restart) begin
+      spu_bundles[Spu] <= 0;
+      spu_bundle_events[Spu] <= 0;
+      spu_bundle_split[Spu] <= 0;
+      for (int unsigned count = 0; count <= MaxBundleCols; count++)
+      spu_bundle_cols[Spu][count] <= 0;
+      for (int unsigned close = 0; close < NumCloses; close++) spu_bundle_close[Spu][close] <= 0;
+      spu_wait_weights[Spu] <= 0;
+      spu_wait_other[Spu]   <= 0;
+      spu_row_splits[Spu]   <= 0;
+    end else if (measure) begin
+      if (issue) begin
+        spu_bundles[Spu] <= spu_bundles[Spu] + 1;
+        spu_bundle_events[Spu] <= spu_bundle_events[Spu] + longint'(events);
+        if (split) spu_bundle_split[Spu] <= spu_bundle_split[Spu] + 1;
+        spu_bundle_cols[Spu][cols] <= spu_bundle_cols[Spu][cols] + 1;
+        spu_bundle_close[Spu][reason] <= spu_bundle_close[Spu][reason] + 1;
+      end else if (queue_waiting && weights_missing) begin
+        spu_wait_weights[Spu] <= spu_wait_weights[Spu] + 1;
+      end else if (queue_waiting) begin
+        spu_wait_other[Spu] <= spu_wait_other[Spu] + 1;
+      end
+      if (filter_split) spu_row_splits[Spu] <= spu_row_splits[Spu] + 1;
+    end
+  end
+
+endmodule
+
 bind esn_core esn_perf_core_mon u_perf_core_mon (
     .clk_i(clk_i),
     .start(regs_seq_start),
@@ -235,4 +427,37 @@ bind esn_spu esn_perf_spu_mon #(
     .block_present  (u_fetch.u_pair.slot_valid[u_fetch.u_pair.slot_q]),
     .group_active   (u_fetch.u_pair.group_active_q),
     .mask_wait      (u_fetch.u_pair.mask_wait)
+);
+
+bind esn_spu esn_perf_bundle_mon #(
+    .Spu(GroupIndex * SpusPerGroup + SpuIndex),
+    .Window(5)
+) u_perf_bundle_mon (
+    .clk_i(clk_i),
+    .issue(u_accum.u_issue.issue),
+    .split(u_accum.u_issue.take_part != '0),
+    .wide(1'b0),
+    .take(u_accum.u_issue.take),
+    .present(u_accum.u_issue.head_present),
+    .has_event({
+      u_accum.u_issue.queue_q[4].has_event,
+      u_accum.u_issue.queue_q[3].has_event,
+      u_accum.u_issue.queue_q[2].has_event,
+      u_accum.u_issue.queue_q[1].has_event,
+      u_accum.u_issue.queue_q[0].has_event
+    }),
+    .pair_end({
+      u_accum.u_issue.queue_q[4].pair_end,
+      u_accum.u_issue.queue_q[3].pair_end,
+      u_accum.u_issue.queue_q[2].pair_end,
+      u_accum.u_issue.queue_q[1].pair_end,
+      u_accum.u_issue.queue_q[0].pair_end
+    }),
+    .count(u_accum.u_issue.head_count),
+    .sub_bank(u_accum.u_issue.head_sub_bank),
+    .way_valid(u_accum.u_issue.s0_way_valid),
+    .way_cols(u_accum.u_issue.s0_way_cols),
+    .queue_waiting(u_accum.u_issue.head_present[0]),
+    .weights_missing(u_accum.u_issue.weight_pending_q == '0),
+    .filter_split(u_mask_filter.s1_advance && !u_mask_filter.s1_all_issued)
 );
