@@ -111,7 +111,12 @@ with what their logs show.
        retained, so the events of a pair land on at most four psum rows.
        The cover point ``corner.psum_hit_consecutive`` counts the bundles
        that hit the row written in the cycle before (see Functional cover
-       points). ``unit-accum`` drives them cycle by cycle.
+       points). ``unit-accum`` drives them cycle by cycle and fails unless
+       bundles split events (at the queue head, behind it and on a pair's
+       last event), pass events over for a held sub-bank, hold four events,
+       and issue a split event's tail to the same psum row in the next
+       cycle. ``unit-spu`` requires splits, tails and events passed over in
+       each SPU.
    * - An empty timestep context finishing ahead of a heavy earlier one
      - ``top_contexts``; ``top_review_r2``
      - ``test-top``
