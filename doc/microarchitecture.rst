@@ -76,7 +76,12 @@ Global control
 --------------
 
 ``seq_all_cfg`` carries the decoded descriptor and is stable while a layer
-runs. ``sched_all_ctx`` is the table of the four context slots.
+runs. ``seq_all_cfg_load`` is a one-cycle pulse in the first cycle in which
+``seq_all_cfg`` holds a new layer, and every unit that keeps its own copy of a
+layer setting, or a value derived from one, loads it on that pulse. The pulse
+comes before the layer's first window request and first row, and the bound
+checkers of the gap decoder and the S-Buffer assert that.
+``sched_all_ctx`` is the table of the four context slots.
 ``core_all_clear`` is a one-cycle pulse from the sequencer that returns every
 unit's control state to its reset value (it ends a flush). Units must treat
 it exactly like a reset of their control flops; RAM contents are left alone.
@@ -174,9 +179,14 @@ the header checks, and the item becomes visible to the SPUs only when the
 whole window is in the ring. The loader waits for free ring space for the
 whole window before it requests any packet.
 
-Each SPU reads items from its own pointer into a 16-entry item queue and
-acknowledges each once it no longer reads the window. A window and its ring
-space are freed when all eight SPUs have acknowledged it. SPU reads are
+Each SPU takes items in order from its own pointer into a 16-entry item queue
+and later acknowledges each, in the same order, once it no longer reads the
+window. An SPU holds at most two items that it has taken and not
+acknowledged. A window and its ring space are freed when all eight SPUs have
+acknowledged it, and the loader may then overwrite it at once, so an SPU must
+never read a window after acknowledging it. The bound checker asserts that
+every granted read lies in a window that the SPU has taken and not yet
+acknowledged. SPU reads are
 granted by round robin and normally win over loader writes on a bank. Each
 bank has a two-entry write queue, and when it is full the loader write wins,
 because the DMA cannot hold read data back. Read data returns
@@ -199,9 +209,27 @@ per cycle. A beat that several decoders need is read once.
 
 Each row's data beats are read once and broadcast to every decoder that has
 room for the whole row. A decoder without room takes the row as private and
-reads its beats itself later, so a full decoder never stops the others. The
-fetch unit works on one item at a time and acknowledges it before it takes
-the next.
+reads its beats itself later, so a full decoder never stops the others.
+
+The fetch unit takes the next item as soon as the current item's last pair
+job is queued, so the next item's block reads, table reads and header reads
+overlap the end of the current one. The current item is then acknowledged
+once its last ring read has been granted by the S-Buffer. The item's last
+end-of-pair marker carries an item-end flag. When the dispatcher passes it,
+every broadcast of the item has been granted, because a row waits for the
+previous row's broadcast to finish. Each decoder reads its private rows in
+order, so the fetch unit counts the private rows each decoder still has to
+read at that moment and waits until that many have had their last beat
+granted, and until the dispatcher's request register has been taken. Only
+one finished item waits like this at a time. A second item-end marker waits
+in the dispatcher until the first item is acknowledged.
+
+Within an item, the walker starts the next pair's table and header reads as
+soon as it has requested the current pair's last header. The end-of-pair
+marker then takes one slot of the read port without going to the S-Buffer,
+so it returns from the read pipeline in order with the headers ahead of it.
+A marker with nothing in flight ahead of it goes straight into the header
+pipeline.
 
 The fetch unit (``esn_fetch``) is built from four parts that hand work to
 each other through small queues:
@@ -212,7 +240,8 @@ Part                     Work
 ``esn_fetch_pair``       walks the kernel positions of the item, reads each
                          block from the W-Buffer, queues the weight set, the
                          tag and the row walker's job (two, four and two
-                         entries), releases W-Buffer slots, acknowledges items
+                         entries), releases W-Buffer slots, takes and
+                         acknowledges items
 ``esn_fetch_walker``     reads row table beats (one cached) and packet
                          headers, at most six rows in flight
 ``esn_fetch_header``     five stages from a packet header to the bit offset,
@@ -222,7 +251,7 @@ Part                     Work
 =======================  ====================================================
 
 The read port serves one request per cycle in this order: private decoder
-reads, broadcast beats, then table and header reads.
+reads, broadcast beats, then table, header and marker requests.
 
 Each of the eight gap decoders turns its channel's codewords into positions
 ``{row = r, col = x}``, several codewords per cycle, and keeps them in a FIFO
@@ -238,6 +267,59 @@ Per pair, the fetch unit also pushes one ``pair_tag_t`` to the launch and one
 ``pair_weights_t`` (the eight weight beats and the column valid bits) to the
 accumulator. After a context's last item it pushes a null pair: empty
 streams, ``ctx_end`` set in the tag and no valid columns.
+
+Queue sizes
+~~~~~~~~~~~
+
+A queue whose depth is needed to avoid a deadlock is sized from the worst
+case of any layer shape the specification allows. The others are sized for
+throughput and may be shrunk when the performance tests allow it.
+
+The descriptor queue of a decoder is the one structural case. The dispatcher
+queues a row at every decoder of a present column and moves on, and the
+launch emits nothing of a pair until every stream has reached the position
+or its end of pair. Take ``k = 1``, ``W = 16`` and a 32-row tile where one
+channel has spikes in every row and another has its only spike in the last
+row. The first decoder's stream FIFO fills with the first rows and the launch
+waits for the second stream, whose row is the last one dispatched. The first
+decoder must therefore be able to queue every row of the tile, and a shorter
+queue deadlocks. Its 34 entries hold the 32 rows of the largest tile and the
+end-of-pair markers on either side of them. A decoder with ``k > 1`` or a
+smaller tile needs fewer.
+
+Each descriptor queue keeps 32 entries in an ``esn_ram_1r1w`` register file
+and two in flops (``esn_fifo_ram``). The head is a flop, so a row pushed in
+one cycle can be decoded in the next, and the register file refills the flops
+for a pop in every cycle. The register file reports full for one cycle when
+its last entry is on the way to the flops, which costs at most a cycle of
+dispatch. The decode side needs the row, bit offset and count of a row, while
+the private fetch needs its ring address and beat count, so the two halves
+sit in two such queues. A private row is in both, so the private queue never
+fills before the descriptor queue.
+
+=======================  ========  ==========================  ============
+Queue                    Entries   Bound                       Storage
+=======================  ========  ==========================  ============
+decoder descriptors      34        structural, above           register file
+decoder private rows     34        descriptor queue            register file
+decoder beat FIFO        4 beats   throughput; longer rows go  flops
+                                   private
+decoder stream FIFO      24        throughput; at least four   flops
+fetch pair tags          4         throughput                  flops
+fetch weight sets        2         throughput                  flops
+fetch pair jobs          2         throughput                  flops
+walker row ops           6         row tokens                  flops
+header row records       6         row tokens                  flops
+private rows owed        34        descriptor queue            counters
+=======================  ========  ==========================  ============
+
+Three queues of more than 1,000 bits stay in flops. The stream FIFO and the
+beat FIFO show their first entries to the launch and to the codeword cutter
+every cycle. The accumulator takes the whole head of the weight-set queue
+(1,032 bits), so only its second entry could move to a register file. The
+six row records of 402 bits each would need nine register-file macros that
+are each mostly empty. The bound checker of each fetch unit prints the
+high-water mark of every queue at the end of a run (``queue marks``).
 
 Launch
 ~~~~~~

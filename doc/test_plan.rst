@@ -437,10 +437,12 @@ design. ``make mutants-ci`` runs those rows and is part of the test command.
 The script takes a job slot from make for each row it runs beside its
 first, so the rows fill the slots that the rest of the command leaves free.
 
-Row m08 survived until ``tb_fetch`` gained its broadcast check. The check
-fails when a decoder takes a row as private although it has beat credit
-for the whole row and has had no private row of its own for 40 cycles,
-which the fault causes in the cycle after every end-of-pair entry.
+Row m08 survived until ``tb_fetch`` gained its broadcast check. That check
+excused a private row within 40 cycles of the decoder's own last private
+row. It is now an assertion of the fetch unit's bound checker
+(``broadcast_when_room``), which fails when a decoder takes a row as private
+although it has beat credit for the whole row and no private row of its own
+still to read, and the reverse.
 
 The status column holds each row's result or its waiver. The results below
 are from one run of ``make mutants-ci`` with ``JOBS=2`` on a shared 8-core

@@ -3,6 +3,7 @@ rtl/esn_ram_1p.sv
 rtl/esn_ram_1r1w.sv
 rtl/esn_sync_reset.sv
 rtl/esn_fifo.sv
+rtl/esn_fifo_ram.sv
 rtl/esn_regs.sv
 rtl/esn_dma_read.sv
 rtl/esn_dma_write.sv

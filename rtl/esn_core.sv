@@ -84,6 +84,7 @@ module esn_core
   // Global control
   logic core_all_clear;
   layer_cfg_t seq_all_cfg;
+  logic seq_all_cfg_load;
   logic [NumContexts-1:0] sched_all_ctx_valid;
   ctx_job_t [NumContexts-1:0] sched_all_ctx;
 
@@ -152,6 +153,7 @@ module esn_core
   // S-Buffer to SPUs
   logic [NumSpus-1:0] sbuf_spu_item_valid;
   window_item_t [NumSpus-1:0] sbuf_spu_item;
+  logic [NumSpus-1:0] spu_sbuf_item_take;
   logic [NumSpus-1:0] spu_sbuf_item_ack;
   logic [NumSpus-1:0] spu_sbuf_read_valid;
   logic [NumSpus-1:0] sbuf_spu_read_ready;
@@ -252,6 +254,7 @@ module esn_core
       .dma_seq_error_addr_i      (dma_seq_error_addr),
       .seq_all_clear_o           (core_all_clear),
       .seq_all_cfg_o             (seq_all_cfg),
+      .seq_all_cfg_load_o        (seq_all_cfg_load),
       .seq_dma_read_req_valid_o  (seq_dma_read_req_valid),
       .dma_seq_read_req_ready_i  (dma_client_read_req_ready[RdRowptr:RdDescriptor]),
       .seq_dma_read_req_o        (seq_dma_read_req),
@@ -390,6 +393,7 @@ module esn_core
       .rst_ni                   (rst_ni),
       .core_all_clear_i         (core_all_clear),
       .seq_all_cfg_i            (seq_all_cfg),
+      .seq_all_cfg_load_i       (seq_all_cfg_load),
       .seq_sbuf_load_valid_i    (seq_sbuf_load_valid),
       .sbuf_seq_load_ready_o    (sbuf_seq_load_ready),
       .seq_sbuf_load_i          (seq_sbuf_load),
@@ -402,6 +406,7 @@ module esn_core
       .dma_sbuf_read_data_i     (dma_client_read_data),
       .sbuf_spu_item_valid_o    (sbuf_spu_item_valid),
       .sbuf_spu_item_o          (sbuf_spu_item),
+      .spu_sbuf_item_take_i     (spu_sbuf_item_take),
       .spu_sbuf_item_ack_i      (spu_sbuf_item_ack),
       .spu_sbuf_read_valid_i    (spu_sbuf_read_valid),
       .sbuf_spu_read_ready_o    (sbuf_spu_read_ready),
@@ -467,9 +472,11 @@ module esn_core
         .rst_ni                      (rst_ni),
         .core_all_clear_i            (core_all_clear),
         .seq_all_cfg_i               (seq_all_cfg),
+        .seq_all_cfg_load_i          (seq_all_cfg_load),
         .sched_all_ctx_i             (sched_all_ctx),
         .sbuf_spu_item_valid_i       (sbuf_spu_item_valid[LastSpu:FirstSpu]),
         .sbuf_spu_item_i             (sbuf_spu_item[LastSpu:FirstSpu]),
+        .spu_sbuf_item_take_o        (spu_sbuf_item_take[LastSpu:FirstSpu]),
         .spu_sbuf_item_ack_o         (spu_sbuf_item_ack[LastSpu:FirstSpu]),
         .spu_sbuf_read_valid_o       (spu_sbuf_read_valid[LastSpu:FirstSpu]),
         .sbuf_spu_read_ready_i       (sbuf_spu_read_ready[LastSpu:FirstSpu]),

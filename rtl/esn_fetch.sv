@@ -4,6 +4,8 @@
 // pipeline finds every present channel's codewords. The dispatcher queues each row at the
 // eight gap decoders and broadcasts its data beats once to every decoder with room; a
 // decoder without room fetches that row on its own, so a full stream never blocks the rest.
+// The next item starts as soon as the current one's jobs are queued. An item is acknowledged to
+// the S-Buffer only once its last ring read, broadcast or private, has been granted.
 module esn_fetch
   import esn_pkg::*;
   import esn_fetch_pkg::*;
@@ -15,9 +17,11 @@ module esn_fetch
     input  logic                                            rst_ni,
     input  logic                                            core_all_clear_i,
     input  layer_cfg_t                                      seq_all_cfg_i,
+    input  logic                                            seq_all_cfg_load_i,
     input  ctx_job_t      [NumContexts-1:0]                 sched_all_ctx_i,
     input  logic                                            sbuf_fetch_item_valid_i,
     input  window_item_t                                    sbuf_fetch_item_i,
+    output logic                                            fetch_sbuf_item_take_o,
     output logic                                            fetch_sbuf_item_ack_o,
     output logic                                            fetch_sbuf_read_valid_o,
     input  logic                                            sbuf_fetch_read_ready_i,
@@ -53,12 +57,11 @@ module esn_fetch
   localparam int unsigned SlotCountWidth = $clog2(BeatSlots + 1);
 
   // Pair sequencer
-  logic pair_walker_item_start;
-  fetch_window_t pair_walker_window;
   logic pair_walker_job_valid;
   pair_job_t pair_walker_job;
   logic walker_pair_job_pop;
-  logic fetch_pair_drained;
+  logic fetch_pair_item_done;
+  logic pair_fetch_item_retire;
   logic pair_fetch_busy;
 
   esn_fetch_pair #(
@@ -72,6 +75,7 @@ module esn_fetch
       .sched_all_ctx_i            (sched_all_ctx_i),
       .sbuf_fetch_item_valid_i    (sbuf_fetch_item_valid_i),
       .sbuf_fetch_item_i          (sbuf_fetch_item_i),
+      .fetch_sbuf_item_take_o     (fetch_sbuf_item_take_o),
       .fetch_sbuf_item_ack_o      (fetch_sbuf_item_ack_o),
       .mbuf_fetch_tile_start_i    (mbuf_fetch_tile_start_i),
       .mbuf_fetch_tile_slot_i     (mbuf_fetch_tile_slot_i),
@@ -86,12 +90,11 @@ module esn_fetch
       .fetch_accum_weights_valid_o(fetch_accum_weights_valid_o),
       .accum_fetch_weights_ready_i(accum_fetch_weights_ready_i),
       .fetch_accum_weights_o      (fetch_accum_weights_o),
-      .pair_walker_item_start_o   (pair_walker_item_start),
-      .pair_walker_window_o       (pair_walker_window),
       .pair_walker_job_valid_o    (pair_walker_job_valid),
       .pair_walker_job_o          (pair_walker_job),
       .walker_pair_job_pop_i      (walker_pair_job_pop),
-      .fetch_pair_drained_i       (fetch_pair_drained),
+      .fetch_pair_item_done_i     (fetch_pair_item_done),
+      .pair_fetch_item_retire_o   (pair_fetch_item_retire),
       .pair_fetch_busy_o          (pair_fetch_busy)
   );
 
@@ -102,19 +105,18 @@ module esn_fetch
   logic read_walker_grant;
   logic read_walker_table_return;
   logic read_walker_header_return;
-  row_op_t walker_header_op;
+  logic read_walker_eop_return;
+  header_op_t walker_header_op;
   logic walker_header_eop_valid;
   col_vec_t walker_header_eop_mask;
+  logic walker_header_eop_item_end;
   logic header_walker_token_return;
-  logic walker_fetch_idle;
 
   esn_fetch_walker u_walker (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
       .core_all_clear_i            (core_all_clear_i),
       .seq_all_cfg_i               (seq_all_cfg_i),
-      .pair_walker_item_start_i    (pair_walker_item_start),
-      .pair_walker_window_i        (pair_walker_window),
       .pair_walker_job_valid_i     (pair_walker_job_valid),
       .pair_walker_job_i           (pair_walker_job),
       .walker_pair_job_pop_o       (walker_pair_job_pop),
@@ -124,33 +126,33 @@ module esn_fetch
       .read_walker_grant_i         (read_walker_grant),
       .read_walker_table_return_i  (read_walker_table_return),
       .read_walker_header_return_i (read_walker_header_return),
+      .read_walker_eop_return_i    (read_walker_eop_return),
       .sbuf_fetch_read_data_i      (sbuf_fetch_read_data_i),
       .walker_header_op_o          (walker_header_op),
       .walker_header_eop_valid_o   (walker_header_eop_valid),
       .walker_header_eop_mask_o    (walker_header_eop_mask),
-      .header_walker_token_return_i(header_walker_token_return),
-      .walker_fetch_idle_o         (walker_fetch_idle)
+      .walker_header_eop_item_end_o(walker_header_eop_item_end),
+      .header_walker_token_return_i(header_walker_token_return)
   );
 
   // Header pipeline
   logic header_dispatch_valid;
   row_record_t header_dispatch_record;
-  logic header_fetch_idle;
 
   esn_fetch_header u_header (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .core_all_clear_i         (core_all_clear_i),
-      .seq_all_cfg_i            (seq_all_cfg_i),
-      .read_header_return_i     (read_walker_header_return),
-      .sbuf_fetch_read_data_i   (sbuf_fetch_read_data_i),
-      .walker_header_op_i       (walker_header_op),
-      .walker_header_eop_valid_i(walker_header_eop_valid),
-      .walker_header_eop_mask_i (walker_header_eop_mask),
-      .header_dispatch_valid_o  (header_dispatch_valid),
-      .header_dispatch_record_o (header_dispatch_record),
-      .dispatch_header_pop_i    (header_walker_token_return),
-      .header_fetch_idle_o      (header_fetch_idle)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .core_all_clear_i            (core_all_clear_i),
+      .seq_all_cfg_i               (seq_all_cfg_i),
+      .read_header_return_i        (read_walker_header_return),
+      .sbuf_fetch_read_data_i      (sbuf_fetch_read_data_i),
+      .walker_header_op_i          (walker_header_op),
+      .walker_header_eop_valid_i   (walker_header_eop_valid),
+      .walker_header_eop_mask_i    (walker_header_eop_mask),
+      .walker_header_eop_item_end_i(walker_header_eop_item_end),
+      .header_dispatch_valid_o     (header_dispatch_valid),
+      .header_dispatch_record_o    (header_dispatch_record),
+      .dispatch_header_pop_i       (header_walker_token_return)
   );
 
   // Dispatch and read port
@@ -162,9 +164,12 @@ module esn_fetch
   col_vec_t starving;
   col_vec_t private_valid;
   sbuf_addr_t [NumStreams-1:0] private_addr;
+  col_vec_t private_last;
   col_vec_t private_grant;
   col_vec_t beat_valid;
-  logic dispatch_fetch_idle;
+  logic marker_pending_q;
+  logic dispatch_item_end;
+  logic port_clear;
 
   esn_fetch_dispatch #(
       .BeatSlots(BeatSlots)
@@ -191,10 +196,13 @@ module esn_fetch
       .read_walker_grant_o               (read_walker_grant),
       .read_walker_table_return_o        (read_walker_table_return),
       .read_walker_header_return_o       (read_walker_header_return),
+      .read_walker_eop_return_o          (read_walker_eop_return),
       .fetch_sbuf_read_valid_o           (fetch_sbuf_read_valid_o),
       .sbuf_fetch_read_ready_i           (sbuf_fetch_read_ready_i),
       .fetch_sbuf_read_addr_o            (fetch_sbuf_read_addr_o),
-      .dispatch_fetch_idle_o             (dispatch_fetch_idle)
+      .fetch_dispatch_item_hold_i        (marker_pending_q),
+      .dispatch_fetch_item_end_o         (dispatch_item_end),
+      .dispatch_fetch_port_clear_o       (port_clear)
   );
 
   // Gap decoders
@@ -212,6 +220,7 @@ module esn_fetch
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .clear_i           (core_all_clear_i),
+        .settings_load_i   (seq_all_cfg_load_i),
         .code_width_i      (seq_all_cfg_i.in_code_width),
         .in_width_i        (seq_all_cfg_i.in_width),
         .out_width_i       (seq_all_cfg_i.out_width),
@@ -232,6 +241,7 @@ module esn_fetch
         .starving_o        (starving[col]),
         .read_valid_o      (private_valid[col]),
         .read_addr_o       (private_addr[col]),
+        .read_last_o       (private_last[col]),
         .read_grant_i      (private_grant[col]),
         .beat_valid_i      (beat_valid[col]),
         .beat_i            (sbuf_fetch_read_data_i),
@@ -242,9 +252,60 @@ module esn_fetch
     );
   end
 
-  // Item acknowledge and status
-  assign fetch_pair_drained = walker_fetch_idle && header_fetch_idle && dispatch_fetch_idle &&
-      private_pending == '0;
+  // Item acknowledge
+  // Private rows are read in order at each decoder. When an item's end marker leaves the
+  // dispatcher, the private rows queued before it are the ones the item still owes, and the
+  // item is done once that many have had their last beat granted by the S-Buffer.
+  localparam int unsigned RowCountWidth = $clog2(QueueDepth + 1);
+
+  logic [NumStreams-1:0][RowCountWidth-1:0] private_rows_q;
+  logic [NumStreams-1:0][RowCountWidth-1:0] owed_rows_q;
+  logic [NumStreams-1:0][RowCountWidth-1:0] rows_next;
+  col_vec_t private_push;
+  col_vec_t private_done;
+  col_vec_t owed;
+
+  assign private_push = desc_valid & desc_private;
+  assign private_done = private_grant & private_last;
+
+  always_comb begin
+    for (int col = 0; col < NumStreams; col++) begin
+      rows_next[col] = private_rows_q[col] + RowCountWidth'(private_push[col]) -
+          RowCountWidth'(private_done[col]);
+      owed[col] = owed_rows_q[col] != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      private_rows_q <= '0;
+      owed_rows_q <= '0;
+      marker_pending_q <= 1'b0;
+    end else if (core_all_clear_i) begin
+      private_rows_q <= '0;
+      owed_rows_q <= '0;
+      marker_pending_q <= 1'b0;
+    end else begin
+      private_rows_q <= rows_next;
+      for (int col = 0; col < NumStreams; col++) begin
+        if (dispatch_item_end) begin
+          owed_rows_q[col] <= rows_next[col];
+        end else if (private_done[col] && owed_rows_q[col] != '0) begin
+          owed_rows_q[col] <= owed_rows_q[col] - 1'b1;
+        end
+      end
+      if (dispatch_item_end) begin
+        marker_pending_q <= 1'b1;
+      end else if (pair_fetch_item_retire) begin
+        marker_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // The last of those reads may still wait in the dispatcher's request register
+  assign fetch_pair_item_done = marker_pending_q && owed == '0 && port_clear;
+
+  // Status
 
   logic stream_error_q;
 

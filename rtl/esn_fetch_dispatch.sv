@@ -33,11 +33,15 @@ module esn_fetch_dispatch
     output logic read_walker_grant_o,
     output logic read_walker_table_return_o,
     output logic read_walker_header_return_o,
+    output logic read_walker_eop_return_o,
     // S-Buffer read port
     output logic fetch_sbuf_read_valid_o,
     input logic sbuf_fetch_read_ready_i,
     output sbuf_addr_t fetch_sbuf_read_addr_o,
-    output logic dispatch_fetch_idle_o
+    // Item ends: a marker is held while the previous item still has reads to make
+    input logic fetch_dispatch_item_hold_i,
+    output logic dispatch_fetch_item_end_o,
+    output logic dispatch_fetch_port_clear_o
 );
 
   localparam int unsigned EscapeWait = 8;
@@ -98,7 +102,11 @@ module esn_fetch_dispatch
   col_vec_t broadcast_mask;
   logic broadcast_grant;
 
-  assign request_load = !request_valid_q || sbuf_fetch_read_ready_i;
+  // A marker takes a slot of the pipeline but never goes to the S-Buffer
+  logic request_taken;
+
+  assign request_taken = request_valid_q && (sbuf_fetch_read_ready_i || request_kind_q == ReadEop);
+  assign request_load  = !request_valid_q || request_taken;
 
   // Private reads come first: they belong to the oldest rows still owed to a stream
   always_comb begin
@@ -159,7 +167,7 @@ module esn_fetch_dispatch
           request_mask_q <= '0;
         end
       end
-      return1_valid_q <= request_valid_q && sbuf_fetch_read_ready_i;
+      return1_valid_q <= request_taken;
       return1_kind_q  <= request_kind_q;
       return1_mask_q  <= request_mask_q;
       return2_valid_q <= return1_valid_q;
@@ -168,19 +176,22 @@ module esn_fetch_dispatch
     end
   end
 
-  assign fetch_sbuf_read_valid_o = request_valid_q;
+  assign fetch_sbuf_read_valid_o = request_valid_q && request_kind_q != ReadEop;
   assign fetch_sbuf_read_addr_o  = request_addr_q;
 
   logic table_return;
   logic header_return;
+  logic eop_return;
   logic data_return;
 
   assign table_return = return2_valid_q && return2_kind_q == ReadTable;
   assign header_return = return2_valid_q && return2_kind_q == ReadHeader;
+  assign eop_return = return2_valid_q && return2_kind_q == ReadEop;
   assign data_return = return2_valid_q && return2_kind_q == ReadData;
 
   assign read_walker_table_return_o = table_return;
   assign read_walker_header_return_o = header_return;
+  assign read_walker_eop_return_o = eop_return;
   assign dispatch_decoder_beat_valid_o = data_return ? return2_mask_q : '0;
 
   // Dispatch and broadcast
@@ -205,9 +216,10 @@ module esn_fetch_dispatch
   logic cast_step;
   logic cast_finish;
 
-  assign cast_step   = cast_active_q && (!broadcast_valid || broadcast_grant);
+  assign cast_step = cast_active_q && (!broadcast_valid || broadcast_grant);
   assign cast_finish = cast_step && cast_beat_q == cast_last_q;
-  assign record_head = header_dispatch_valid_i && !cast_active_q;
+  assign record_head = header_dispatch_valid_i && !cast_active_q &&
+      !(record.item_end && fetch_dispatch_item_hold_i);
 
   always_comb begin
     for (int col = 0; col < NumStreams; col++) begin
@@ -340,7 +352,11 @@ module esn_fetch_dispatch
     end
   end
 
-  assign dispatch_fetch_idle_o = !cast_active_q && !request_valid_q && !return1_valid_q &&
-      !return2_valid_q;
+  // Every broadcast of the item has been granted once its end marker leaves, because a record
+  // waits for the previous one's broadcast to finish
+  assign dispatch_fetch_item_end_o   = record_pop && record.item_end;
+
+  // A read granted here has reached the S-Buffer once the request register is empty or taken
+  assign dispatch_fetch_port_clear_o = !request_valid_q || request_taken;
 
 endmodule

@@ -13,14 +13,14 @@ module esn_fetch_header
     input  layer_cfg_t  seq_all_cfg_i,
     input  logic        read_header_return_i,
     input  beat_t       sbuf_fetch_read_data_i,
-    input  row_op_t     walker_header_op_i,
+    input  header_op_t  walker_header_op_i,
     input  logic        walker_header_eop_valid_i,
     input  col_vec_t    walker_header_eop_mask_i,
+    input  logic        walker_header_eop_item_end_i,
     // Row records, in order
     output logic        header_dispatch_valid_o,
     output row_record_t header_dispatch_record_o,
-    input  logic        dispatch_header_pop_i,
-    output logic        header_fetch_idle_o
+    input  logic        dispatch_header_pop_i
 );
 
   localparam int unsigned RowTokens = 6;
@@ -36,13 +36,15 @@ module esn_fetch_header
   logic header_return;
   logic eop_push_valid;
   col_vec_t eop_push_mask;
+  logic eop_push_item_end;
   logic record_pop;
   assign header_return = read_header_return_i;
   assign eop_push_valid = walker_header_eop_valid_i;
   assign eop_push_mask = walker_header_eop_mask_i;
+  assign eop_push_item_end = walker_header_eop_item_end_i;
   assign record_pop = dispatch_header_pop_i;
 
-  row_op_t header_op;
+  header_op_t header_op;
   logic [15:0][7:0] counts;
 
   assign header_op = walker_header_op_i;
@@ -68,6 +70,7 @@ module esn_fetch_header
   // Stage 1: group sums, offsets within the group, own counts
   logic h1_valid_q;
   logic h1_eop_q;
+  logic h1_item_end_q;
   col_vec_t h1_eop_mask_q;
   logic [TileRowWidth-1:0] h1_row_q;
   logic [KernelWidth-1:0] h1_kernel_col_q;
@@ -89,6 +92,7 @@ module esn_fetch_header
   always_ff @(posedge clk_i) begin
     if (header_return || eop_push_valid) begin
       h1_eop_q <= !header_return;
+      h1_item_end_q <= !header_return && eop_push_item_end;
       h1_eop_mask_q <= eop_push_mask;
       h1_row_q <= header_op.row;
       h1_kernel_col_q <= header_op.kernel_col;
@@ -105,6 +109,7 @@ module esn_fetch_header
   // Stage 2: group bases
   logic h2_valid_q;
   logic h2_eop_q;
+  logic h2_item_end_q;
   col_vec_t h2_eop_mask_q;
   logic [TileRowWidth-1:0] h2_row_q;
   logic [KernelWidth-1:0] h2_kernel_col_q;
@@ -126,6 +131,7 @@ module esn_fetch_header
   always_ff @(posedge clk_i) begin
     if (h1_valid_q) begin
       h2_eop_q <= h1_eop_q;
+      h2_item_end_q <= h1_item_end_q;
       h2_eop_mask_q <= h1_eop_mask_q;
       h2_row_q <= h1_row_q;
       h2_kernel_col_q <= h1_kernel_col_q;
@@ -143,6 +149,7 @@ module esn_fetch_header
   // Stage 3: codewords ahead of each column's channel
   logic h3_valid_q;
   logic h3_eop_q;
+  logic h3_item_end_q;
   col_vec_t h3_eop_mask_q;
   logic [TileRowWidth-1:0] h3_row_q;
   logic [KernelWidth-1:0] h3_kernel_col_q;
@@ -163,6 +170,7 @@ module esn_fetch_header
   always_ff @(posedge clk_i) begin
     if (h2_valid_q) begin
       h3_eop_q <= h2_eop_q;
+      h3_item_end_q <= h2_item_end_q;
       h3_eop_mask_q <= h2_eop_mask_q;
       h3_row_q <= h2_row_q;
       h3_kernel_col_q <= h2_kernel_col_q;
@@ -177,6 +185,7 @@ module esn_fetch_header
   // Stage 4: bit positions
   logic h4_valid_q;
   logic h4_eop_q;
+  logic h4_item_end_q;
   col_vec_t h4_eop_mask_q;
   logic [TileRowWidth-1:0] h4_row_q;
   logic [KernelWidth-1:0] h4_kernel_col_q;
@@ -198,6 +207,7 @@ module esn_fetch_header
   always_ff @(posedge clk_i) begin
     if (h3_valid_q) begin
       h4_eop_q <= h3_eop_q;
+      h4_item_end_q <= h3_item_end_q;
       h4_eop_mask_q <= h3_eop_mask_q;
       h4_row_q <= h3_row_q;
       h4_kernel_col_q <= h3_kernel_col_q;
@@ -213,6 +223,7 @@ module esn_fetch_header
   // Stage 5: beats of each column
   logic h5_valid_q;
   logic h5_eop_q;
+  logic h5_item_end_q;
   col_vec_t h5_eop_mask_q;
   logic [TileRowWidth-1:0] h5_row_q;
   logic [KernelWidth-1:0] h5_kernel_col_q;
@@ -244,6 +255,7 @@ module esn_fetch_header
   always_ff @(posedge clk_i) begin
     if (h4_valid_q) begin
       h5_eop_q <= h4_eop_q;
+      h5_item_end_q <= h4_item_end_q;
       h5_eop_mask_q <= h4_eop_mask_q;
       h5_row_q <= h4_row_q;
       h5_kernel_col_q <= h4_kernel_col_q;
@@ -279,6 +291,7 @@ module esn_fetch_header
 
   always_comb begin
     record_push.end_of_pair = h5_eop_q;
+    record_push.item_end = h5_item_end_q;
     record_push.eop_mask = h5_eop_mask_q;
     record_push.row = h5_row_q;
     record_push.kernel_col = h5_kernel_col_q;
@@ -335,8 +348,6 @@ module esn_fetch_header
   end
 
   assign header_dispatch_record_o = record_head_q;
-  assign header_dispatch_valid_o = record_count_q != '0;
-  assign header_fetch_idle_o = !h1_valid_q && !h2_valid_q && !h3_valid_q && !h4_valid_q &&
-      !h5_valid_q && record_count_q == '0;
+  assign header_dispatch_valid_o  = record_count_q != '0;
 
 endmodule

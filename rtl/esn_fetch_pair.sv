@@ -2,7 +2,9 @@
 // We take one window item at a time and walk the kernel positions of this SPU's parity. Each
 // pair waits for its weight block, reads the nine beats from the W-Buffer, and queues a weight
 // set for the accumulator, a tag for the launch and a job for the row walker. The last input
-// block of a window position ends with a null pair that closes the context.
+// block of a window position ends with a null pair that closes the context. Once an item's jobs
+// are queued we take the next item, and the finished one is acknowledged when the fetch unit
+// reports its last ring read granted.
 module esn_fetch_pair
   import esn_pkg::*;
   import esn_fetch_pkg::*;
@@ -17,6 +19,7 @@ module esn_fetch_pair
     input  ctx_job_t      [NumContexts-1:0] sched_all_ctx_i,
     input  logic                            sbuf_fetch_item_valid_i,
     input  window_item_t                    sbuf_fetch_item_i,
+    output logic                            fetch_sbuf_item_take_o,
     output logic                            fetch_sbuf_item_ack_o,
     input  logic                            mbuf_fetch_tile_start_i,
     input  logic                            mbuf_fetch_tile_slot_i,
@@ -31,14 +34,12 @@ module esn_fetch_pair
     output logic                            fetch_accum_weights_valid_o,
     input  logic                            accum_fetch_weights_ready_i,
     output pair_weights_t                   fetch_accum_weights_o,
-    // Pair jobs and the window of the item in work
-    output logic                            pair_walker_item_start_o,
-    output fetch_window_t                   pair_walker_window_o,
     output logic                            pair_walker_job_valid_o,
     output pair_job_t                       pair_walker_job_o,
     input  logic                            walker_pair_job_pop_i,
-    // Every read of the item has returned
-    input  logic                            fetch_pair_drained_i,
+    // End marker of the oldest item with jobs has left and its reads are granted
+    input  logic                            fetch_pair_item_done_i,
+    output logic                            pair_fetch_item_retire_o,
     output logic                            pair_fetch_busy_o
 );
 
@@ -73,7 +74,12 @@ module esn_fetch_pair
   logic return_valid_q;
   logic [3:0] return_beat_q;
   col_vec_t block_present_q;
+  logic take_q;
   logic ack_q;
+  logic first_job_q;
+  logic closing_q;
+  logic closing_marked_q;
+  logic closing_release;
 
   // Block header decode
   logic [NumStreams-1:0][ChannelWidth-1:0] header_channel;
@@ -101,6 +107,7 @@ module esn_fetch_pair
   logic release_all;
   logic release_wait;
   logic wbuf_read;
+  logic job_commit;
 
   logic [KernelWidth:0] next_kernel_col;
 
@@ -150,7 +157,11 @@ module esn_fetch_pair
       kernel_col_q <= '0;
       slot_q <= '0;
       read_beat_q <= '0;
+      take_q <= 1'b0;
       ack_q <= 1'b0;
+      first_job_q <= 1'b0;
+      closing_q <= 1'b0;
+      closing_marked_q <= 1'b0;
     end else if (clear) begin
       pair_state_q <= PairIdle;
       item_q <= '0;
@@ -167,13 +178,26 @@ module esn_fetch_pair
       kernel_col_q <= '0;
       slot_q <= '0;
       read_beat_q <= '0;
+      take_q <= 1'b0;
       ack_q <= 1'b0;
+      first_job_q <= 1'b0;
+      closing_q <= 1'b0;
+      closing_marked_q <= 1'b0;
     end else begin
-      ack_q <= 1'b0;
+      take_q <= 1'b0;
+      ack_q  <= closing_release;
+      if (closing_release) begin
+        closing_q <= 1'b0;
+      end
+      if (job_commit) begin
+        first_job_q <= 1'b0;
+      end
       unique case (pair_state_q)
         PairIdle: begin
-          // The item queue pops on the acknowledge edge, so skip the cycle after it
-          if (sbuf_fetch_item_valid_i && !ack_q) begin
+          // The item queue moves on at the take edge, so skip the cycle after it
+          if (sbuf_fetch_item_valid_i && !take_q) begin
+            take_q <= 1'b1;
+            first_job_q <= 1'b1;
             item_q <= sbuf_fetch_item_i;
             tile_slot_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].tile_slot;
             tile_row_first_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].tile_row_first;
@@ -235,9 +259,11 @@ module esn_fetch_pair
             pair_state_q <= PairDrain;
           end
         end
+        // One finished item waits for its reads at a time
         PairDrain: begin
-          if (fetch_pair_drained_i && !pair_walker_job_valid_o) begin
-            ack_q <= 1'b1;
+          if (!closing_q) begin
+            closing_q <= 1'b1;
+            closing_marked_q <= !first_job_q;
             pair_state_q <= PairIdle;
           end
         end
@@ -246,6 +272,10 @@ module esn_fetch_pair
     end
   end
 
+  // An item without jobs made no reads. One with jobs waits for its end marker.
+  assign closing_release = closing_q && (!closing_marked_q || fetch_pair_item_done_i);
+  assign pair_fetch_item_retire_o = closing_release && closing_marked_q;
+  assign fetch_sbuf_item_take_o = take_q;
   assign fetch_sbuf_item_ack_o = ack_q;
 
   // Tile masks. Window loads overlap the mask load of their tile, so an item starts its pairs
@@ -371,12 +401,21 @@ module esn_fetch_pair
 
   // Pair jobs for the row walker, pushed as soon as the block header is decoded
   pair_job_t job_push;
-  logic job_commit;
 
   assign job_commit = (return_valid_q && return_beat_q == '0) || null_commit;
 
+  logic [KernelPosWidth:0] next_pp;
+
+  assign next_pp = {1'b0, pp_q} + (KernelPosWidth + 1)'(2);
+
   always_comb begin
     job_push.is_null = null_commit;
+    job_push.item_first = first_job_q;
+    job_push.item_end = null_commit || (!item_q.last_ib && next_pp >= {1'b0, cfg.kernel_positions});
+    job_push.window.ring_base = item_q.ring_base;
+    job_push.window.tile_row_first = tile_row_first_q;
+    job_push.window.tile_rows = tile_rows_q;
+    job_push.window.window_row_first = window_row_first_q;
     job_push.kernel_row = kernel_row_q;
     job_push.kernel_col = kernel_col_q;
     job_push.present = null_commit ? '0 : header_present;
@@ -402,14 +441,6 @@ module esn_fetch_pair
   );
 
 
-  always_comb begin
-    pair_walker_window_o.ring_base = item_q.ring_base;
-    pair_walker_window_o.tile_row_first = tile_row_first_q;
-    pair_walker_window_o.tile_rows = tile_rows_q;
-    pair_walker_window_o.window_row_first = window_row_first_q;
-  end
-
-  assign pair_walker_item_start_o = pair_state_q == PairSetup;
   assign pair_fetch_busy_o = fetch_launch_tag_valid_o || pair_state_q == PairRead ||
       (pair_state_q == PairWait && pp_q < cfg.kernel_positions);
 

@@ -17,19 +17,11 @@ package esn_fetch_pkg;
   typedef enum logic [1:0] {
     ReadTable,
     ReadHeader,
-    ReadData
+    ReadData,
+    ReadEop
   } read_kind_e;
 
-  // Pair job from the pair sequencer to the row walker
-  typedef struct packed {
-    logic is_null;
-    logic [KernelWidth-1:0] kernel_row;
-    logic [KernelWidth-1:0] kernel_col;
-    col_vec_t present;
-    logic [NumStreams-1:0][3:0] channel;
-  } pair_job_t;
-
-  // Window of the item in work, as the row walker needs it
+  // Window of an item, as the row walker needs it
   typedef struct packed {
     sbuf_addr_t ring_base;
     logic [CoordWidth-1:0] tile_row_first;
@@ -37,8 +29,23 @@ package esn_fetch_pkg;
     logic [CoordWidth-1:0] window_row_first;
   } fetch_window_t;
 
-  // Row waiting for its packet header
+  // Pair job from the pair sequencer to the row walker. The first job of an item drops the
+  // walker's cached table beat, and the last one marks its final end of pair as the item's end.
   typedef struct packed {
+    logic is_null;
+    logic item_first;
+    logic item_end;
+    fetch_window_t window;
+    logic [KernelWidth-1:0] kernel_row;
+    logic [KernelWidth-1:0] kernel_col;
+    col_vec_t present;
+    logic [NumStreams-1:0][3:0] channel;
+  } pair_job_t;
+
+  // Row waiting for its packet header, or an end of pair waiting for its turn (present is then
+  // the mask of its streams)
+  typedef struct packed {
+    logic item_end;
     logic [TileRowWidth-1:0] row;
     logic [KernelWidth-1:0] kernel_col;
     sbuf_addr_t data_addr;
@@ -46,9 +53,19 @@ package esn_fetch_pkg;
     logic [NumStreams-1:0][3:0] channel;
   } row_op_t;
 
+  // Row whose header has returned, as the header pipeline takes it
+  typedef struct packed {
+    logic [TileRowWidth-1:0] row;
+    logic [KernelWidth-1:0] kernel_col;
+    sbuf_addr_t data_addr;
+    col_vec_t present;
+    logic [NumStreams-1:0][3:0] channel;
+  } header_op_t;
+
   // Row or end of pair, ready for dispatch
   typedef struct packed {
     logic end_of_pair;
+    logic item_end;
     col_vec_t eop_mask;
     logic [TileRowWidth-1:0] row;
     logic [KernelWidth-1:0] kernel_col;

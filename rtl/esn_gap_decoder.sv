@@ -9,7 +9,6 @@ module esn_gap_decoder
     parameter int unsigned QueueDepth = 34,
     parameter int unsigned BeatSlots = 4,
     parameter int unsigned OutDepth = 16,
-    localparam int unsigned QueueIndexWidth = $clog2(QueueDepth),
     localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1),
     localparam int unsigned SlotCountWidth = $clog2(BeatSlots + 1),
     localparam int unsigned OutCountWidth = $clog2(OutDepth + 1)
@@ -17,6 +16,8 @@ module esn_gap_decoder
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               clear_i,
+    // Layer settings, loaded on the strobe
+    input  logic                               settings_load_i,
     input  logic          [CodeWidthWidth-1:0] code_width_i,
     input  logic          [     SizeWidth-1:0] in_width_i,
     input  logic          [     SizeWidth-1:0] out_width_i,
@@ -39,6 +40,7 @@ module esn_gap_decoder
     // Private reads
     output logic                               read_valid_o,
     output sbuf_addr_t                         read_addr_o,
+    output logic                               read_last_o,
     input  logic                               read_grant_i,
     // Returned beats
     input  logic                               beat_valid_i,
@@ -58,104 +60,113 @@ module esn_gap_decoder
   localparam int unsigned XWidth = 9;
   localparam logic [XWidth-1:0] XLimit = XWidth'(256);
 
+  // Row descriptor as the decode side needs it, and the beats of a private row
   typedef struct packed {
     logic end_of_pair;
     logic is_private;
     logic [TileRowWidth-1:0] row;
     logic [KernelWidth-1:0] kernel_col;
-    sbuf_addr_t addr;
     logic [6:0] bit_offset;
     logic [7:0] count;
     logic [3:0] beats;
   } desc_t;
 
-  // Layer settings
-  // The settings are copied into local flops every cycle. They change only between layers, long
-  // before the first row arrives, and the copy keeps the layer input off the stage 4 drop logic.
   typedef struct packed {
-    logic [CodeWidthWidth-1:0] code_width;
-    logic [SizeWidth-1:0]      in_width;
-    logic [SizeWidth-1:0]      out_width;
-    logic [PadWidth-1:0]       pad;
-    logic                      stride2;
+    sbuf_addr_t addr;
+    logic [3:0] beats;
+  } private_t;
+
+  // Layer settings
+  // The local copy keeps the layer inputs off the stage 4 drop logic
+  typedef struct packed {
+    logic [SizeWidth-1:0] in_width;
+    logic [SizeWidth-1:0] out_width;
+    logic [PadWidth-1:0]  pad;
+    logic                 stride2;
   } settings_t;
 
   settings_t settings_q;
 
   always_ff @(posedge clk_i) begin
-    settings_q <= '{
-        code_width: code_width_i,
-        in_width: in_width_i,
-        out_width: out_width_i,
-        pad: pad_i,
-        stride2: stride2_i
-    };
+    if (settings_load_i) begin
+      settings_q <= '{
+          in_width: in_width_i,
+          out_width: out_width_i,
+          pad: pad_i,
+          stride2: stride2_i
+      };
+    end
   end
-
-  function automatic logic [QueueIndexWidth-1:0] next_index(logic [QueueIndexWidth-1:0] index);
-    return (index == QueueIndexWidth'(QueueDepth - 1)) ? '0 : index + 1'b1;
-  endfunction
 
   function automatic sbuf_addr_t ring_next(sbuf_addr_t addr);
     return (addr == sbuf_addr_t'(SbufBeats - 1)) ? '0 : addr + 1'b1;
   endfunction
 
   // Descriptor queue
-  desc_t queue_q[QueueDepth];
-  logic [QueueIndexWidth-1:0] write_ptr_q;
-  logic [QueueIndexWidth-1:0] fetch_ptr_q;
-  logic [QueueIndexWidth-1:0] decode_ptr_q;
-  logic [QueueCountWidth-1:0] queue_count_q;
-  logic [QueueCountWidth-1:0] pending_count_q;
-  desc_t push_entry;
-  logic fetch_end_of_pair;
-  logic fetch_is_private;
-  sbuf_addr_t fetch_addr;
-  logic [3:0] fetch_beats;
-  logic decode_end_of_pair;
-  logic [TileRowWidth-1:0] decode_row;
-  logic [KernelWidth-1:0] decode_kernel_col;
-  logic [6:0] decode_bit_offset;
-  logic [7:0] decode_count;
-  logic [3:0] decode_beats;
-  logic push_pending;
+  // Every row goes into the descriptor queue, and a private row's beats also go into the private
+  // queue, which the fetch below empties in order. A private row at the head of the descriptor
+  // queue is decoded only once its fetch has started, so its beats come first.
+  desc_t desc_push;
+  desc_t desc_head;
+  logic desc_head_valid;
+  logic desc_full;
+  logic [QueueCountWidth-1:0] desc_count;
+  private_t private_push;
+  private_t private_head;
+  logic private_head_valid;
+  logic private_push_valid;
+  logic [QueueCountWidth-1:0] started_q;
   logic fetch_start;
-  logic fetch_pass;
   logic decode_take;
   logic decodable;
+  logic row_load;
 
-  assign push_entry = '{
+  assign desc_push = '{
           end_of_pair: desc_end_of_pair_i,
-          is_private: desc_private_i,
+          is_private: desc_private_i && !desc_end_of_pair_i,
           row: desc_row_i,
           kernel_col: desc_kernel_col_i,
-          addr: desc_addr_i,
           bit_offset: desc_bit_i,
           count: desc_count_i,
           beats: desc_beats_i
       };
+  assign private_push = '{addr: desc_addr_i, beats: desc_beats_i};
+  assign private_push_valid = desc_valid_i && desc_private_i && !desc_end_of_pair_i;
 
-  // Once a private row is queued every later entry waits behind it, so beats keep row order
-  assign push_pending = desc_valid_i &&
-      ((pending_count_q != '0) || (!desc_end_of_pair_i && desc_private_i));
+  esn_fifo_ram #(
+      .entry_t(desc_t),
+      .Depth  (QueueDepth)
+  ) u_desc_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .push_i     (desc_valid_i),
+      .push_data_i(desc_push),
+      .pop_i      (decode_take),
+      .valid_o    (desc_head_valid),
+      .head_o     (desc_head),
+      .full_o     (desc_full),
+      .count_o    (desc_count)
+  );
 
-  assign fetch_end_of_pair = queue_q[fetch_ptr_q].end_of_pair;
-  assign fetch_is_private = queue_q[fetch_ptr_q].is_private;
-  assign fetch_addr = queue_q[fetch_ptr_q].addr;
-  assign fetch_beats = queue_q[fetch_ptr_q].beats;
-  assign decode_end_of_pair = queue_q[decode_ptr_q].end_of_pair;
-  assign decode_row = queue_q[decode_ptr_q].row;
-  assign decode_kernel_col = queue_q[decode_ptr_q].kernel_col;
-  assign decode_bit_offset = queue_q[decode_ptr_q].bit_offset;
-  assign decode_count = queue_q[decode_ptr_q].count;
-  assign decode_beats = queue_q[decode_ptr_q].beats;
-  assign decodable = queue_count_q != pending_count_q;
+  // A private row is also in the descriptor queue, so this queue fills no earlier than that one
+  esn_fifo_ram #(
+      .entry_t(private_t),
+      .Depth  (QueueDepth)
+  ) u_private_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .push_i     (private_push_valid),
+      .push_data_i(private_push),
+      .pop_i      (fetch_start),
+      .valid_o    (private_head_valid),
+      .head_o     (private_head),
+      .full_o     (),
+      .count_o    ()
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (desc_valid_i) begin
-      queue_q[write_ptr_q] <= push_entry;
-    end
-  end
+  assign decodable = desc_head_valid && (!desc_head.is_private || started_q != '0);
 
   // Private fetch
   logic fetch_active_q;
@@ -163,65 +174,41 @@ module esn_gap_decoder
   logic [3:0] fetch_left_q;
   logic [SlotCountWidth-1:0] beats_used_q;
 
-  // A private row leaves the queue as soon as its fetch starts, so the decode side can
-  // follow the beats of rows longer than the beat FIFO
-  assign fetch_pass   = (pending_count_q != '0) && !fetch_active_q;
-  assign fetch_start  = fetch_pass && !fetch_end_of_pair && fetch_is_private;
+  // A private row is decodable as soon as its fetch starts, so the decode side can follow the
+  // beats of rows longer than the beat FIFO
+  assign fetch_start  = private_head_valid && !fetch_active_q;
   assign read_valid_o = fetch_active_q && (beats_used_q < SlotCountWidth'(BeatSlots));
   assign read_addr_o  = fetch_addr_q;
+  assign read_last_o  = fetch_left_q == 4'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_active_q <= 1'b0;
       fetch_addr_q   <= '0;
       fetch_left_q   <= '0;
+      started_q      <= '0;
     end else if (clear_i) begin
       fetch_active_q <= 1'b0;
       fetch_addr_q   <= '0;
       fetch_left_q   <= '0;
-    end else if (fetch_start) begin
-      fetch_active_q <= 1'b1;
-      fetch_addr_q   <= fetch_addr;
-      fetch_left_q   <= fetch_beats;
-    end else if (fetch_active_q && read_grant_i) begin
-      fetch_active_q <= fetch_left_q != 4'd1;
-      fetch_addr_q   <= ring_next(fetch_addr_q);
-      fetch_left_q   <= fetch_left_q - 4'd1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q <= '0;
-      fetch_ptr_q <= '0;
-      decode_ptr_q <= '0;
-      queue_count_q <= '0;
-      pending_count_q <= '0;
-    end else if (clear_i) begin
-      write_ptr_q <= '0;
-      fetch_ptr_q <= '0;
-      decode_ptr_q <= '0;
-      queue_count_q <= '0;
-      pending_count_q <= '0;
+      started_q      <= '0;
     end else begin
-      if (desc_valid_i) begin
-        write_ptr_q <= next_index(write_ptr_q);
+      if (fetch_start) begin
+        fetch_active_q <= 1'b1;
+        fetch_addr_q   <= private_head.addr;
+        fetch_left_q   <= private_head.beats;
+      end else if (fetch_active_q && read_grant_i) begin
+        fetch_active_q <= fetch_left_q != 4'd1;
+        fetch_addr_q   <= ring_next(fetch_addr_q);
+        fetch_left_q   <= fetch_left_q - 4'd1;
       end
-      if ((desc_valid_i && !push_pending) || fetch_pass) begin
-        fetch_ptr_q <= next_index(fetch_ptr_q);
-      end
-      if (decode_take) begin
-        decode_ptr_q <= next_index(decode_ptr_q);
-      end
-      queue_count_q <= queue_count_q + QueueCountWidth'(desc_valid_i) -
-          QueueCountWidth'(decode_take);
-      pending_count_q <= pending_count_q + QueueCountWidth'(push_pending) -
-          QueueCountWidth'(fetch_pass);
+      started_q <= started_q + QueueCountWidth'(fetch_start) -
+          QueueCountWidth'(row_load && desc_head.is_private);
     end
   end
 
-  assign desc_ready_o = queue_count_q < QueueCountWidth'(QueueDepth);
-  assign private_pending_o = pending_count_q != '0 || fetch_active_q;
+  assign desc_ready_o = !desc_full;
+  assign private_pending_o = private_head_valid || fetch_active_q;
 
   // Beat FIFO and its credits
   beat_t slots_q[BeatSlots];
@@ -266,7 +253,6 @@ module esn_gap_decoder
   logic [7:0] cur_left_q;
   logic [3:0] cur_beats_q;
 
-  logic [CodeWidthWidth-1:0] width;
   logic [7:0] ones;
   logic [5:0] span[Codewords+1];
   logic [GroupWidth-1:0] group_limit;
@@ -277,15 +263,14 @@ module esn_gap_decoder
   logic group_issue;
   logic eop_issue;
   logic row_done;
-  logic row_load;
 
   // The code width is fixed for a layer, so its multiples come from flops
-  assign width = settings_q.code_width;
-
   always_ff @(posedge clk_i) begin
-    ones <= 8'hff >> (4'd8 - width);
-    for (int i = 0; i <= Codewords; i++) begin
-      span[i] <= 6'(i) * 6'(width);
+    if (settings_load_i) begin
+      ones <= 8'hff >> (4'd8 - code_width_i);
+      for (int i = 0; i <= Codewords; i++) begin
+        span[i] <= 6'(i) * 6'(code_width_i);
+      end
     end
   end
 
@@ -316,8 +301,8 @@ module esn_gap_decoder
   // A row that ends part way into a beat frees that beat as well
   assign beat_pops = group_issue ? 2'(advance[7]) + 2'(row_done && advance[6:0] != '0) : 2'd0;
 
-  assign eop_issue = !cur_valid_q && decodable && decode_end_of_pair && out_free != '0;
-  assign row_load = decodable && !decode_end_of_pair && (!cur_valid_q || row_done);
+  assign eop_issue = !cur_valid_q && decodable && desc_head.end_of_pair && out_free != '0;
+  assign row_load = decodable && !desc_head.end_of_pair && (!cur_valid_q || row_done);
   assign decode_take = eop_issue || row_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -340,11 +325,11 @@ module esn_gap_decoder
     end else if (row_load) begin
       cur_valid_q <= 1'b1;
       cur_first_q <= 1'b1;
-      cur_row_q <= decode_row;
-      cur_pad_kc_q <= $signed({2'b00, settings_q.pad}) - $signed({1'b0, decode_kernel_col});
-      cur_offset_q <= decode_bit_offset;
-      cur_left_q <= decode_count;
-      cur_beats_q <= decode_beats;
+      cur_row_q <= desc_head.row;
+      cur_pad_kc_q <= $signed({2'b00, settings_q.pad}) - $signed({1'b0, desc_head.kernel_col});
+      cur_offset_q <= desc_head.bit_offset;
+      cur_left_q <= desc_head.count;
+      cur_beats_q <= desc_head.beats;
     end else if (group_issue) begin
       cur_valid_q  <= !row_done;
       cur_first_q  <= 1'b0;
@@ -678,7 +663,7 @@ module esn_gap_decoder
     end
   end
 
-  assign starving_o = !cur_valid_q && queue_count_q == '0 && !fetch_active_q &&
+  assign starving_o = !cur_valid_q && desc_count == '0 && !fetch_active_q &&
       reserved_q == '0 && out_count_q == '0;
 
 endmodule

@@ -73,3 +73,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_intake.sv" -match "*'s_axis_aer_
 lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_intake.sv" -match "*'from_*"
 // Each binner unit reads only the settings it needs
 lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_*.sv" -match "*'regs_all_cfg_i'*"
+// Only the macro build of the RAM wrapper reads its macro threshold
+lint_off -rule UNUSEDPARAM -file "*/esn_ram_1r1w.sv" -match "*MacroBits*"

@@ -3,6 +3,8 @@ module esn_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 384,
     parameter int unsigned Slices = 16,
+    // Smallest size in bits that is built from macros
+    parameter int unsigned MacroBits = 4097,
     localparam int unsigned AddrWidth = $clog2(Depth),
     localparam int unsigned SliceWidth = Width / Slices
 ) (
@@ -43,7 +45,7 @@ module esn_ram_1r1w #(
   localparam int unsigned Area32x46 = tiled_area(32, 46, 82);
   localparam int unsigned Area64x64 = tiled_area(64, 64, 229);
   localparam int unsigned Area128x64 = tiled_area(128, 64, 275);
-  localparam bit UseMacro = Depth * Width > 4096;
+  localparam bit UseMacro = Depth * Width >= MacroBits;
   localparam int unsigned MacroDepth = Area32x46 <= Area64x64 && Area32x46 <= Area128x64 ? 32
       : Area64x64 <= Area128x64 ? 64 : 128;
   localparam int unsigned MacroWidth = MacroDepth == 32 ? 46 : 64;

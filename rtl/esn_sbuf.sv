@@ -1,7 +1,8 @@
 // S-Buffer: window ring, loader and per-SPU item queues.
 // The loader places each requested window in the ring and publishes one item for it. Every SPU
-// walks the items with its own pointer and acknowledges each one, and the oldest item and its
-// ring space are freed once all eight SPUs have moved past it.
+// takes the items in order with its own pointer and later acknowledges each one, once it no
+// longer reads the window. The oldest item and its ring space are freed when all eight SPUs have
+// acknowledged it.
 module esn_sbuf
   import esn_pkg::*;
 (
@@ -9,6 +10,7 @@ module esn_sbuf
     input  logic                       rst_ni,
     input  logic                       core_all_clear_i,
     input  layer_cfg_t                 seq_all_cfg_i,
+    input  logic                       seq_all_cfg_load_i,
     input  logic                       seq_sbuf_load_valid_i,
     output logic                       sbuf_seq_load_ready_o,
     input  sbuf_load_t                 seq_sbuf_load_i,
@@ -23,6 +25,7 @@ module esn_sbuf
     // Per-SPU window items and reads
     output logic         [NumSpus-1:0] sbuf_spu_item_valid_o,
     output window_item_t [NumSpus-1:0] sbuf_spu_item_o,
+    input  logic         [NumSpus-1:0] spu_sbuf_item_take_i,
     input  logic         [NumSpus-1:0] spu_sbuf_item_ack_i,
     input  logic         [NumSpus-1:0] spu_sbuf_read_valid_i,
     output logic         [NumSpus-1:0] sbuf_spu_read_ready_o,
@@ -85,12 +88,14 @@ module esn_sbuf
   logic [ItemWidth:0] item_head_q;
   logic [ItemWidth:0] item_tail_q;
   logic [NumSpus-1:0][ItemWidth:0] spu_item_q;
+  logic [NumSpus-1:0][ItemWidth:0] spu_release_q;
 
   esn_sbuf_check u_check (
       .clk_i                      (clk_i),
       .rst_ni                     (rst_ni),
       .core_all_clear_i           (core_all_clear_i),
       .seq_all_cfg_i              (seq_all_cfg_i),
+      .seq_all_cfg_load_i         (seq_all_cfg_load_i),
       .seq_sbuf_load_valid_i      (seq_sbuf_load_valid_i),
       .sbuf_seq_load_ready_o      (sbuf_seq_load_ready_o),
       .seq_sbuf_load_i            (seq_sbuf_load_i),
@@ -187,13 +192,13 @@ module esn_sbuf
       .sbuf_spu_read_data_o     (sbuf_spu_read_data_o)
   );
 
-  // Item queue with one read pointer per SPU
+  // Item queue with a take and a release pointer per SPU
   assign item_room = item_head_q - item_tail_q != (ItemWidth + 1)'(SbufItemDepth);
 
   always_comb begin
     item_free = item_tail_q != item_head_q;
     for (int spu = 0; spu < NumSpus; spu++) begin
-      if (spu_item_q[spu] == item_tail_q) item_free = 1'b0;
+      if (spu_release_q[spu] == item_tail_q) item_free = 1'b0;
       sbuf_spu_item_valid_o[spu] = spu_item_q[spu] != item_head_q;
       sbuf_spu_item_o[spu] = items_q[spu_item_q[spu][ItemWidth-1:0]].item;
     end
@@ -208,17 +213,23 @@ module esn_sbuf
     if (!rst_ni) begin
       item_head_q <= '0;
       item_tail_q <= '0;
-      spu_item_q  <= '0;
+      spu_item_q <= '0;
+      spu_release_q <= '0;
     end else if (core_all_clear_i) begin
       item_head_q <= '0;
       item_tail_q <= '0;
-      spu_item_q  <= '0;
+      spu_item_q <= '0;
+      spu_release_q <= '0;
     end else begin
       if (item_push) item_head_q <= item_head_q + 1'b1;
       if (item_free) item_tail_q <= item_tail_q + 1'b1;
       for (int spu = 0; spu < NumSpus; spu++) begin
-        if (spu_sbuf_item_ack_i[spu] && sbuf_spu_item_valid_o[spu]) begin
+        if (spu_sbuf_item_take_i[spu] && sbuf_spu_item_valid_o[spu]) begin
           spu_item_q[spu] <= spu_item_q[spu] + 1'b1;
+        end
+        if (spu_sbuf_item_ack_i[spu] &&
+            (spu_release_q[spu] != spu_item_q[spu] || spu_sbuf_item_take_i[spu])) begin
+          spu_release_q[spu] <= spu_release_q[spu] + 1'b1;
         end
       end
     end

@@ -14,6 +14,7 @@ module esn_sbuf_check
     input  logic                               rst_ni,
     input  logic                               core_all_clear_i,
     input  layer_cfg_t                         seq_all_cfg_i,
+    input  logic                               seq_all_cfg_load_i,
     // Load requests
     input  logic                               seq_sbuf_load_valid_i,
     output logic                               sbuf_seq_load_ready_o,
@@ -95,13 +96,22 @@ module esn_sbuf_check
   logic [RowIndexWidth:0] runs_q;
   logic [RowIndexWidth:0] passes_q;
 
-  // Region bounds of the current layer, registered because the configuration is static
+  // Region bounds of the layer, loaded with the layer settings and a cycle later
+  logic cfg_load_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      directory_beats_q <= '0;
-      region_limit_q <= '0;
+      cfg_load_q <= 1'b0;
     end else begin
+      cfg_load_q <= seq_all_cfg_load_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seq_all_cfg_load_i) begin
       directory_beats_q <= 6'((seq_all_cfg_i.in_height + 8'd3) >> 2);
+    end
+    if (cfg_load_q) begin
       region_limit_q <= LimitWidth'(directory_beats_q) +
           LimitWidth'(seq_all_cfg_i.in_height) * LimitWidth'(seq_all_cfg_i.in_packet_max);
     end

@@ -37,6 +37,7 @@ module esn_seq
     output logic                           seq_all_clear_o,
     // Layer configuration
     output layer_cfg_t                     seq_all_cfg_o,
+    output logic                           seq_all_cfg_load_o,
     // DMA read clients (RdDescriptor, RdRowptr)
     output logic        [             1:0] seq_dma_read_req_valid_o,
     input  logic        [             1:0] dma_seq_read_req_ready_i,
@@ -482,6 +483,16 @@ module esn_seq
   end
 
   assign seq_all_cfg_o = cfg_q;
+
+  // Layer settings strobe, the cycle after the last field has loaded
+  logic cfg_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cfg_load_q <= 1'b0;
+    else cfg_load_q <= state_q == SeqCheckDone;
+  end
+
+  assign seq_all_cfg_load_o = cfg_load_q;
   assign seq_tiler_start = (state_q == SeqCheckDone) && !desc_fail && !flush_start;
 
   // Outputs to the registers and the flush

@@ -17,6 +17,23 @@ module esn_bind;
       .count_o    (count_o)
   );
 
+  bind esn_fifo_ram esn_fifo_chk #(
+      .Depth    (Depth),
+      .Width    ($bits(entry_t)),
+      .FullEarly(1'b1)
+  ) u_fifo_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .push_i     (push_i),
+      .push_data_i(push_data_i),
+      .pop_i      (pop_i),
+      .valid_o    (valid_o),
+      .head_o     (head_o),
+      .full_o     (full_o),
+      .count_o    (count_o)
+  );
+
   bind esn_ram_1r1w esn_ram_1r1w_chk #(
       .Depth (Depth),
       .Slices(Slices)
@@ -220,26 +237,83 @@ module esn_bind;
       .record_pop_i              (record_pop)
   );
 
-  bind esn_fetch esn_fetch_chk u_fetch_chk (
-      .clk_i                      (clk_i),
-      .rst_ni                     (rst_ni),
-      .core_all_clear_i           (core_all_clear_i),
-      .in_width                   (seq_all_cfg_i.in_width),
-      .sbuf_fetch_item_valid_i    (sbuf_fetch_item_valid_i),
-      .fetch_sbuf_item_ack_o      (fetch_sbuf_item_ack_o),
-      .fetch_sbuf_read_valid_o    (fetch_sbuf_read_valid_o),
-      .sbuf_fetch_read_ready_i    (sbuf_fetch_read_ready_i),
-      .fetch_sbuf_read_addr_o     (fetch_sbuf_read_addr_o),
-      .fetch_launch_head_valid_o  (fetch_launch_head_valid_o),
-      .launch_fetch_pop_i         (launch_fetch_pop_i),
-      .fetch_launch_tag_valid_o   (fetch_launch_tag_valid_o),
-      .launch_fetch_tag_pop_i     (launch_fetch_tag_pop_i),
+  bind esn_fetch esn_fetch_chk #(
+      .BeatSlots(BeatSlots)
+  ) u_fetch_chk (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .core_all_clear_i(core_all_clear_i),
+      .in_width(seq_all_cfg_i.in_width),
+      .sbuf_fetch_item_valid_i(sbuf_fetch_item_valid_i),
+      .fetch_sbuf_item_take_o(fetch_sbuf_item_take_o),
+      .fetch_sbuf_item_ack_o(fetch_sbuf_item_ack_o),
+      .fetch_sbuf_read_valid_o(fetch_sbuf_read_valid_o),
+      .sbuf_fetch_read_ready_i(sbuf_fetch_read_ready_i),
+      .fetch_sbuf_read_addr_o(fetch_sbuf_read_addr_o),
+      .fetch_launch_head_valid_o(fetch_launch_head_valid_o),
+      .launch_fetch_pop_i(launch_fetch_pop_i),
+      .fetch_launch_tag_valid_o(fetch_launch_tag_valid_o),
+      .launch_fetch_tag_pop_i(launch_fetch_tag_pop_i),
       .fetch_accum_weights_valid_o(fetch_accum_weights_valid_o),
       .accum_fetch_weights_ready_i(accum_fetch_weights_ready_i),
-      .fetch_accum_weights_o      (fetch_accum_weights_o),
-      .header_return              (read_walker_header_return),
-      .header_op                  (walker_header_op),
-      .sbuf_fetch_read_data_i     (sbuf_fetch_read_data_i)
+      .fetch_accum_weights_o(fetch_accum_weights_o),
+      .header_return(read_walker_header_return),
+      .header_op(walker_header_op),
+      .sbuf_fetch_read_data_i(sbuf_fetch_read_data_i),
+      .owed_read_i((owed & private_grant) != '0),
+      .desc_valid_i(desc_valid),
+      .desc_private_i(desc_private),
+      .record_i(header_dispatch_record),
+      .private_pending_i(private_pending),
+      .beat_credit_i(beat_credit),
+      .escape_pop_i(u_dispatch.record_pop && u_dispatch.escape && u_dispatch.blocked != '0),
+      .request_mask_i(u_dispatch.request_mask_q),
+      .request_kind_i(u_dispatch.request_kind_q),
+      .desc_counts_i({
+        6'(g_decoder[7].u_gap_decoder.desc_count),
+        6'(g_decoder[6].u_gap_decoder.desc_count),
+        6'(g_decoder[5].u_gap_decoder.desc_count),
+        6'(g_decoder[4].u_gap_decoder.desc_count),
+        6'(g_decoder[3].u_gap_decoder.desc_count),
+        6'(g_decoder[2].u_gap_decoder.desc_count),
+        6'(g_decoder[1].u_gap_decoder.desc_count),
+        6'(g_decoder[0].u_gap_decoder.desc_count)
+      }),
+      .private_counts_i({
+        6'(g_decoder[7].u_gap_decoder.u_private_queue.count_o),
+        6'(g_decoder[6].u_gap_decoder.u_private_queue.count_o),
+        6'(g_decoder[5].u_gap_decoder.u_private_queue.count_o),
+        6'(g_decoder[4].u_gap_decoder.u_private_queue.count_o),
+        6'(g_decoder[3].u_gap_decoder.u_private_queue.count_o),
+        6'(g_decoder[2].u_gap_decoder.u_private_queue.count_o),
+        6'(g_decoder[1].u_gap_decoder.u_private_queue.count_o),
+        6'(g_decoder[0].u_gap_decoder.u_private_queue.count_o)
+      }),
+      .beat_counts_i({
+        3'(g_decoder[7].u_gap_decoder.slot_count_q),
+        3'(g_decoder[6].u_gap_decoder.slot_count_q),
+        3'(g_decoder[5].u_gap_decoder.slot_count_q),
+        3'(g_decoder[4].u_gap_decoder.slot_count_q),
+        3'(g_decoder[3].u_gap_decoder.slot_count_q),
+        3'(g_decoder[2].u_gap_decoder.slot_count_q),
+        3'(g_decoder[1].u_gap_decoder.slot_count_q),
+        3'(g_decoder[0].u_gap_decoder.slot_count_q)
+      }),
+      .stream_counts_i({
+        6'(g_decoder[7].u_gap_decoder.out_count_q + g_decoder[7].u_gap_decoder.reserved_q),
+        6'(g_decoder[6].u_gap_decoder.out_count_q + g_decoder[6].u_gap_decoder.reserved_q),
+        6'(g_decoder[5].u_gap_decoder.out_count_q + g_decoder[5].u_gap_decoder.reserved_q),
+        6'(g_decoder[4].u_gap_decoder.out_count_q + g_decoder[4].u_gap_decoder.reserved_q),
+        6'(g_decoder[3].u_gap_decoder.out_count_q + g_decoder[3].u_gap_decoder.reserved_q),
+        6'(g_decoder[2].u_gap_decoder.out_count_q + g_decoder[2].u_gap_decoder.reserved_q),
+        6'(g_decoder[1].u_gap_decoder.out_count_q + g_decoder[1].u_gap_decoder.reserved_q),
+        6'(g_decoder[0].u_gap_decoder.out_count_q + g_decoder[0].u_gap_decoder.reserved_q)
+      }),
+      .tag_count_i(u_pair.u_tag_fifo.count_o),
+      .weight_count_i(u_pair.u_weight_fifo.count_o),
+      .job_count_i(u_pair.u_job_fifo.count_o),
+      .op_count_i(u_walker.op_count_q),
+      .record_count_i(u_header.record_count_q)
   );
 
   bind esn_wbuf esn_wbuf_chk u_wbuf_chk (
@@ -259,13 +333,19 @@ module esn_bind;
   ) u_gap_decoder_chk (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .settings_load_i(settings_load_i),
+      .code_width_i   (code_width_i),
+      .in_width_i     (in_width_i),
+      .out_width_i    (out_width_i),
+      .pad_i          (pad_i),
+      .stride2_i      (stride2_i),
       .desc_valid_i   (desc_valid_i),
       .desc_ready_o   (desc_ready_o),
       .read_valid_o   (read_valid_o),
       .read_grant_i   (read_grant_i),
       .beat_valid_i   (beat_valid_i),
-      .queue_count_q  (queue_count_q),
-      .pending_count_q(pending_count_q),
+      .desc_count     (desc_count),
+      .started_q      (started_q),
       .slot_count_q   (slot_count_q),
       .beats_used_q   (beats_used_q),
       .out_count_q    (out_count_q),
@@ -354,27 +434,50 @@ module esn_bind;
   );
 
   bind esn_sbuf esn_sbuf_chk u_sbuf_chk (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .core_all_clear_i         (core_all_clear_i),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .core_all_clear_i(core_all_clear_i),
+      .seq_all_cfg_load_i(seq_all_cfg_load_i),
+      .cfg_in_height_i(seq_all_cfg_i.in_height),
+      .cfg_in_packet_max_i(seq_all_cfg_i.in_packet_max),
+      .seq_sbuf_load_valid_i(seq_sbuf_load_valid_i),
       .sbuf_dma_read_req_valid_o(sbuf_dma_read_req_valid_o),
       .dma_sbuf_read_req_ready_i(dma_sbuf_read_req_ready_i),
-      .sbuf_dma_read_req_o      (sbuf_dma_read_req_o),
-      .sbuf_spu_item_valid_o    (sbuf_spu_item_valid_o),
-      .sbuf_spu_item_o          (sbuf_spu_item_o),
-      .spu_sbuf_item_ack_i      (spu_sbuf_item_ack_i),
-      .spu_sbuf_read_valid_i    (spu_sbuf_read_valid_i),
-      .sbuf_spu_read_ready_o    (sbuf_spu_read_ready_o),
-      .spu_sbuf_read_addr_i     (spu_sbuf_read_addr_i),
-      .allocate_i               (u_loader.allocate),
-      .allocate_beats_i         (u_loader.window_beats[u_loader.issue_slot_q]),
-      .occupancy_i              (u_loader.occupancy_q),
-      .publish_i                (item_push),
-      .publish_item_i           (item_new),
-      .free_i                   (item_free),
-      .free_beats_i             (items_q[item_tail_q[3:0]].beats),
-      .queue_count_i            (u_ring.queue_count_q),
-      .bank_write_i             (u_ring.bank_write)
+      .sbuf_dma_read_req_o(sbuf_dma_read_req_o),
+      .sbuf_spu_item_valid_o(sbuf_spu_item_valid_o),
+      .sbuf_spu_item_o(sbuf_spu_item_o),
+      .spu_sbuf_item_take_i(spu_sbuf_item_take_i),
+      .spu_sbuf_item_ack_i(spu_sbuf_item_ack_i),
+      .spu_sbuf_read_valid_i(spu_sbuf_read_valid_i),
+      .sbuf_spu_read_ready_o(sbuf_spu_read_ready_o),
+      .spu_sbuf_read_addr_i(spu_sbuf_read_addr_i),
+      .allocate_i(u_loader.allocate),
+      .allocate_beats_i(u_loader.window_beats[u_loader.issue_slot_q]),
+      .occupancy_i(u_loader.occupancy_q),
+      .publish_i(item_push),
+      .publish_item_i(item_new),
+      .publish_beats_i(item_new_beats),
+      .free_i(item_free),
+      .free_beats_i(items_q[item_tail_q[3:0]].beats),
+      .queue_count_i(u_ring.queue_count_q),
+      .bank_write_i(u_ring.bank_write),
+      .bank_write_row_i({
+        u_ring.queue_head[7].row,
+        u_ring.queue_head[6].row,
+        u_ring.queue_head[5].row,
+        u_ring.queue_head[4].row,
+        u_ring.queue_head[3].row,
+        u_ring.queue_head[2].row,
+        u_ring.queue_head[1].row,
+        u_ring.queue_head[0].row
+      }),
+      .free_base_i(items_q[item_tail_q[3:0]].item.ring_base),
+      .ring_full_wait_i         (u_loader.slot_state_q[u_loader.issue_slot_q] == 3'd1 &&
+                                 !u_loader.issue_active_q && !u_loader.allocate),
+      .items_full_i(!item_room),
+      .forced_write_i           ((u_ring.bank_write & {u_ring.bank_request[7] != '0, u_ring.bank_request[6] != '0, u_ring.bank_request[5] != '0, u_ring.bank_request[4] != '0, u_ring.bank_request[3] != '0, u_ring.bank_request[2] != '0, u_ring.bank_request[1] != '0, u_ring.bank_request[0] != '0}) != '0),
+      .dir_overlap_i            (u_check.state_q != 2'd0 && u_loader.slot_state_q[0] >= 3'd2 &&
+                                 u_loader.slot_state_q[1] >= 3'd2)
   );
 
   bind esn_binner esn_binner_chk u_binner_chk (

@@ -1,7 +1,9 @@
 // Checks on a FIFO: handshake, occupancy and data order against a queue model
 module esn_fifo_chk #(
     parameter int unsigned Depth = 2,
-    parameter int unsigned Width = 1
+    parameter int unsigned Width = 1,
+    // The queue may report full a little early, but never late
+    parameter bit FullEarly = 1'b0
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -31,7 +33,8 @@ module esn_fifo_chk #(
 
   flags_match_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_o == (count_o != '0) && full_o == (32'(count_o) == Depth))
+      valid_o == (count_o != '0) &&
+      (FullEarly ? (32'(count_o) < Depth || full_o) : full_o == (32'(count_o) == Depth)))
   else $error("FIFO flags disagree with the count %0d", count_o);
 
   empty_after_clear :

@@ -1,5 +1,7 @@
 // Checks on a gap decoder: queue, beat FIFO and stream FIFO bounds, row beat accounting
-module esn_gap_decoder_chk #(
+module esn_gap_decoder_chk
+  import esn_pkg::*;
+#(
     parameter int unsigned QueueDepth = 34,
     parameter int unsigned BeatSlots = 4,
     parameter int unsigned OutDepth = 16,
@@ -9,13 +11,19 @@ module esn_gap_decoder_chk #(
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
+    input logic                       settings_load_i,
+    input logic [ CodeWidthWidth-1:0] code_width_i,
+    input logic [      SizeWidth-1:0] in_width_i,
+    input logic [      SizeWidth-1:0] out_width_i,
+    input logic [       PadWidth-1:0] pad_i,
+    input logic                       stride2_i,
     input logic                       desc_valid_i,
     input logic                       desc_ready_o,
     input logic                       read_valid_o,
     input logic                       read_grant_i,
     input logic                       beat_valid_i,
-    input logic [QueueCountWidth-1:0] queue_count_q,
-    input logic [QueueCountWidth-1:0] pending_count_q,
+    input logic [QueueCountWidth-1:0] desc_count,
+    input logic [QueueCountWidth-1:0] started_q,
     input logic [ SlotCountWidth-1:0] slot_count_q,
     input logic [ SlotCountWidth-1:0] beats_used_q,
     input logic [  OutCountWidth-1:0] out_count_q,
@@ -26,6 +34,40 @@ module esn_gap_decoder_chk #(
     input logic [                3:0] cur_beats_q
 );
 
+  // Layer settings are loaded on the strobe, which must come before the layer's first row
+  typedef struct packed {
+    logic [CodeWidthWidth-1:0] code_width;
+    logic [SizeWidth-1:0]      in_width;
+    logic [SizeWidth-1:0]      out_width;
+    logic [PadWidth-1:0]       pad;
+    logic                      stride2;
+  } settings_t;
+
+  settings_t settings;
+  settings_t loaded_settings_q;
+  logic loaded_q;
+
+  assign settings = '{code_width_i, in_width_i, out_width_i, pad_i, stride2_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= 1'b0;
+    end else if (settings_load_i) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (settings_load_i) begin
+      loaded_settings_q <= settings;
+    end
+  end
+
+  settings_loaded_before_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_i |-> loaded_q && loaded_settings_q == settings)
+  else $error("a row reaches the decoder before its layer settings were loaded");
+
   push_with_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !desc_valid_i || desc_ready_o);
 
@@ -34,7 +76,7 @@ module esn_gap_decoder_chk #(
 
   queue_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      queue_count_q <= QueueCountWidth'(QueueDepth) && pending_count_q <= queue_count_q);
+      desc_count <= QueueCountWidth'(QueueDepth) && started_q <= desc_count);
 
   // Every beat that arrives was reserved, so the FIFO has room for it
   beat_credit_bound :

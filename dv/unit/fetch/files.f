@@ -2,6 +2,7 @@ rtl/esn_pkg.sv
 rtl/esn_fetch_pkg.sv
 rtl/esn_ram_1r1w.sv
 rtl/esn_fifo.sv
+rtl/esn_fifo_ram.sv
 rtl/esn_widx_decoder.sv
 rtl/esn_wbuf.sv
 rtl/esn_gap_decoder.sv

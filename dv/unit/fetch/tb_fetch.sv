@@ -45,9 +45,12 @@ module tb_fetch_env
   // DUT
   logic clear;
   layer_cfg_t cfg;
+  logic cfg_load;
+  bit cfg_load_request;
   ctx_job_t [NumContexts-1:0] ctx_table;
   logic item_valid;
   window_item_t item;
+  logic item_take;
   logic item_ack;
   logic read_valid;
   logic read_ready;
@@ -80,9 +83,11 @@ module tb_fetch_env
       .rst_ni                     (rst_n),
       .core_all_clear_i           (clear),
       .seq_all_cfg_i              (cfg),
+      .seq_all_cfg_load_i         (cfg_load),
       .sched_all_ctx_i            (ctx_table),
       .sbuf_fetch_item_valid_i    (item_valid),
       .sbuf_fetch_item_i          (item),
+      .fetch_sbuf_item_take_o     (item_take),
       .fetch_sbuf_item_ack_o      (item_ack),
       .fetch_sbuf_read_valid_o    (read_valid),
       .sbuf_fetch_read_ready_i    (read_ready),
@@ -151,30 +156,22 @@ module tb_fetch_env
   int positions_seen;
   int pairs_seen;
   int items_acked;
+  int items_taken;
+  int late_reads;
+  int late_reads_ring_full;
+  bit ring_waiting;
   int read_count;
   int ready_percent;
   int launch_percent;
   int accum_percent;
   int write_percent;
   bit clear_request;
-  int private_rows;
-  int escapes;
-  int shared_beats;
-  int table_reads;
   int events_emitted;
   int starved_cycles;
   longint layer_start;
   int layer_events;
   int layer_starved;
   int layer_reads;
-
-  // A decoder with room for a whole row takes it by broadcast. After its own private row it
-  // may take later rows as private until the entries queued behind that row have drained, one
-  // a cycle, so we excuse 40 cycles (the queue holds 34) after its last private beat.
-  localparam int unsigned BeatSlots = 4;
-  localparam int unsigned PrivateWindow = 40;
-  int private_beats_left[NumStreams];
-  longint private_last_busy[NumStreams];
 
   task automatic fail(input string message);
     failures++;
@@ -491,7 +488,9 @@ module tb_fetch_env
       row_valid.push_back(valid);
       if (valid) size += packet.size();
     end
+    ring_waiting = 1'b1;
     while (ring_used + size > SbufBeats) @(posedge clk);
+    ring_waiting = 1'b0;
     span.base  = ring_alloc;
     span.size  = size;
     ring_alloc = (ring_alloc + size) % SbufBeats;
@@ -579,6 +578,7 @@ module tb_fetch_env
     cfg_shadow.out_code_width = CodeWidthWidth'(4);
     cfg_shadow.in_packet_max = PacketLenWidth'(1 + (16 * width * code_width + 127) / 128);
     cfg_shadow.weights_resident = resident;
+    cfg_load_request = 1'b1;
     errors_in_layer = expect_errors;
     pulses_in_layer = seen_errors;
     $display("[%0t] spu%0d layer %0dx%0d cin %0d k %0d s %0d p %0d w %0d density %0d/1000 %s",
@@ -594,8 +594,12 @@ module tb_fetch_env
     items_made = 0;
     for (int pass = 0; pass < passes; pass++) begin
       bit group_exists;
+      bit keep_active;
       int first_row;
-      group_exists = gen_chance(90);
+      // A layer with a rate floor or a skew meant to force escapes must keep this group busy in
+      // every tile, or the floor and the coverage would depend on the seed
+      keep_active = layer_min_rate != 0 || layer_skew;
+      group_exists = gen_chance(90) || keep_active;
       blocks = new[in_blocks * kernel_positions];
       foreach (blocks[j]) blocks[j] = make_block();
       if (resident && group_exists) begin
@@ -623,7 +627,8 @@ module tb_fetch_env
           if (rows == 1 || (window_last - window_first + 1) * width <= MaxWindowPositions) break;
           rows--;
         end
-        entries   = (group_exists && !layer_idle && gen_chance(85)) ? gen_range(1, 256) : 0;
+        entries = ((group_exists && !layer_idle && gen_chance(85)) || keep_active) ?
+            gen_range(1, 256) : 0;
         has_pairs = group_exists && entries != 0;
         last_tile = first_row + rows == out_height;
         // Masks of a tile slot are loaded only once no context uses the slot, and the items of
@@ -731,6 +736,7 @@ module tb_fetch_env
 
   function automatic void flush_testbench();
     items.delete();
+    items_taken = 0;
     item_spans.delete();
     ring_spans.delete();
     ring_used = 0;
@@ -746,9 +752,10 @@ module tb_fetch_env
   endfunction
 
   // Handshakes: everything is decided at the falling edge and taken at the next rising edge
+  // Read data is taken from the ring when the read is accepted, as the banks do
   typedef struct {
     longint cycle;
-    int addr;
+    beat_t data;
   } read_t;
   read_t reads_in_flight[$];
   logic writer_active;
@@ -758,6 +765,7 @@ module tb_fetch_env
   always @(negedge clk) begin
     if (!rst_n) begin
       item_valid <= 1'b0;
+      cfg_load <= 1'b0;
       read_ready <= 1'b0;
       write_valid <= 1'b0;
       mask_start <= 1'b0;
@@ -767,10 +775,11 @@ module tb_fetch_env
       weights_ready <= 1'b0;
       clear <= 1'b0;
       writer_active = 1'b0;
-      for (int col = 0; col < NumStreams; col++) private_beats_left[col] = 0;
     end else begin
       cycle++;
       cfg <= cfg_shadow;
+      cfg_load <= cfg_load_request;
+      cfg_load_request = 1'b0;
       ctx_table <= ctx_shadow;
       clear <= 1'b0;
 
@@ -779,10 +788,6 @@ module tb_fetch_env
         clear_request = 1'b0;
         flush_testbench();
         reads_in_flight.delete();
-        for (int col = 0; col < NumStreams; col++) begin
-          private_beats_left[col] = 0;
-          private_last_busy[col]  = cycle;
-        end
         writer_active = 1'b0;
         write_valid <= 1'b0;
         mask_start <= 1'b0;
@@ -793,15 +798,21 @@ module tb_fetch_env
         tag_pop <= 1'b0;
         weights_ready <= 1'b0;
       end else begin
-        // The item queue pops at the edge that takes the acknowledge
-        item_valid <= items.size() != 0;
-        if (items.size() != 0) item <= items[0];
-        // Item acknowledge
+        // Items are taken in order and acknowledged in order. The item pointer moves at the edge
+        // that takes the take pulse, so the item shown here is the one before the pulse. The
+        // loader may overwrite an acknowledged window at once, which the random fill stands for.
+        item_valid <= items.size() > items_taken;
+        if (items.size() > items_taken) item <= items[items_taken];
+        if (item_take) begin
+          if (items_taken >= items.size()) fail("take without an item");
+          else items_taken++;
+        end
         if (item_ack) begin
-          if (items.size() == 0) begin
-            fail("acknowledge without an item");
+          if (items_taken == 0) begin
+            fail("acknowledge of an item not taken");
           end else begin
             span_t span;
+            items_taken--;
             void'(items.pop_front());
             span = item_spans.pop_front();
             for (int b = 0; b < span.size; b++) begin
@@ -818,7 +829,7 @@ module tb_fetch_env
         if (reads_in_flight.size() != 0 && reads_in_flight[0].cycle == cycle - 2) begin
           read_t done_read;
           done_read = reads_in_flight.pop_front();
-          read_data <= ring[done_read.addr];
+          read_data <= done_read.data;
         end else begin
           read_data <= {4{next_rand(bus_state)}};
         end
@@ -828,23 +839,31 @@ module tb_fetch_env
           read_ready <= ready;
           if (read_valid && ready) begin
             read_t accepted;
-            if (items.size() == 0 || item_spans.size() == 0) begin
-              fail($sformatf("read of %0d with no item", read_addr));
+            if (items_taken == 0) begin
+              fail($sformatf("read of %0d with no item taken", read_addr));
             end else begin
-              int distance;
-              distance = (int'(read_addr) - item_spans[0].base + SbufBeats) % SbufBeats;
-              if (distance >= item_spans[0].size) begin
+              int live;
+              live = -1;
+              for (int index = items_taken - 1; index >= 0; index--) begin
+                int distance;
+                distance = (int'(read_addr) - item_spans[index].base + SbufBeats) % SbufBeats;
+                if (distance < item_spans[index].size) live = index;
+              end
+              if (live < 0) begin
                 fail($sformatf(
-                     "read of %0d outside the window at %0d (+%0d)",
+                     "read of %0d outside the taken windows at %0d (+%0d)",
                      read_addr,
                      item_spans[0].base,
                      item_spans[0].size
                      ));
+              end else if (live == 0 && items_taken > 1) begin
+                late_reads++;
+                if (ring_waiting) late_reads_ring_full++;
               end
             end
             if (int'(read_addr) >= SbufBeats) fail("read address beyond the ring");
             accepted.cycle = cycle;
-            accepted.addr  = int'(read_addr) % SbufBeats;
+            accepted.data  = ring[int'(read_addr)%SbufBeats];
             reads_in_flight.push_back(accepted);
             read_count++;
           end
@@ -903,28 +922,6 @@ module tb_fetch_env
 
         // Stream error pulses
         if (stream_error) seen_errors++;
-
-        // Private rows
-        for (int col = 0; col < NumStreams; col++) begin
-          if (private_beats_left[col] != 0) private_last_busy[col] = cycle;
-          if (u_dut.desc_valid[col] && u_dut.desc_private[col]) begin
-            int beats;
-            beats = int'(u_dut.record.beats[col]);
-            if (beats <= BeatSlots && beats <= int'(u_dut.beat_credit[col]) &&
-                cycle - private_last_busy[col] > PrivateWindow) begin
-              fail($sformatf(
-                   "stream %0d: row taken as private with room for its %0d beats", col, beats));
-            end
-            private_beats_left[col] += beats;
-          end
-          if (u_dut.private_grant[col]) private_beats_left[col]--;
-        end
-
-        // Coverage of the less common paths
-        private_rows += $countones(u_dut.desc_valid & u_dut.desc_private);
-        if (u_dut.u_dispatch.record_pop && u_dut.u_dispatch.escape && u_dut.u_dispatch.blocked != '0) escapes++;
-        if (read_valid && read_ready && $countones(u_dut.u_dispatch.request_mask_q) > 1) shared_beats++;
-        if (read_valid && read_ready && u_dut.u_dispatch.request_kind_q == 2'd0) table_reads++;
 
         // Launch: emit only positions that every stream has reached, as the merge does
         for (int col = 0; col < NumStreams; col++) begin
@@ -1077,11 +1074,18 @@ module tb_fetch_env
       '{8, 8, 64, 3, 1, 1, 4, 100, 2, 2, 0, 0, 0, 0, 90, 90, 90, 5, 0, 0, 1, 0},
       '{8, 8, 64, 3, 1, 1, 4, 100, 2, 2, 0, 0, 0, 0, 90, 90, 90, 5, 0, 0, 0, 0},
       '{8, 128, 4, 1, 1, 0, 8, 900, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 8, 0, 0, 0},
-      '{8, 128, 4, 1, 1, 0, 3, 50, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 8, 0, 0, 0}
+      '{8, 128, 4, 1, 1, 0, 3, 50, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 8, 0, 0, 0},
+      // Every pair is its item's last, decoders fill behind a slow launch and the ring is full,
+      // so items end with private rows still to read
+      '{12, 64, 32, 1, 1, 0, 8, 600, 4, 1, 0, 0, 0, 0, 90, 15, 90, 90, 12, 0, 0, 0}
   };
   int only_layer;
   int first_layer;
   int extra_seed;
+  int private_rows;
+  int escapes;
+  int shared_beats;
+  int table_reads;
 
   // Test sequence
   initial begin
@@ -1097,9 +1101,14 @@ module tb_fetch_env
     cfg_shadow = '0;
     ring_alloc = 0;
     ring_used = 0;
+    ring_waiting = 1'b0;
+    items_taken = 0;
+    late_reads = 0;
+    late_reads_ring_full = 0;
     expect_errors = 0;
     seen_errors = 0;
     clear_request = 1'b0;
+    cfg_load_request = 1'b0;
     ready_percent = 70;
     launch_percent = 80;
     accum_percent = 60;
@@ -1128,10 +1137,21 @@ module tb_fetch_env
     wait_quiet();
     $display("[%0t] spu%0d: %0d items, %0d pairs, %0d positions, %0d reads, %0d stream errors",
              $time, SpuIndex, items_acked, pairs_seen, positions_seen, read_count, seen_errors);
+    // The dispatch counts come from the fetch unit's bound checker
+    private_rows = int'(u_dut.u_fetch_chk.private_rows);
+    escapes = int'(u_dut.u_fetch_chk.escapes);
+    shared_beats = int'(u_dut.u_fetch_chk.shared_beats);
+    table_reads = int'(u_dut.u_fetch_chk.table_reads);
     $display("[%0t] spu%0d: %0d private rows, %0d escapes, %0d shared beats, %0d table reads",
              $time, SpuIndex, private_rows, escapes, shared_beats, table_reads);
+    $display("[%0t] spu%0d: %0d reads of an item after the next was taken, %0d with the ring full, %0d private reads owed by a finished item",
+             $time, SpuIndex, late_reads, late_reads_ring_full, u_dut.u_fetch_chk.owed_private_reads);
     if (private_rows == 0 || escapes == 0 || shared_beats == 0) begin
       fail("a dispatch path was never exercised");
+    end
+    if (only_layer < 0 && first_layer == 0 &&
+        (late_reads_ring_full == 0 || u_dut.u_fetch_chk.owed_private_reads == 0)) begin
+      fail("no item ended with private reads owed while the ring was full");
     end
     done = 1'b1;
   end

@@ -8,6 +8,8 @@ module tb_sbuf;
   // Round robin lets seven other SPUs and a few forced loader writes go first
   localparam int unsigned ReadWaitBound = 24;
 
+  esn_bind u_bind ();
+
   // A row region in memory with its directory as written
   class region_c;
     logic [31:0] addr;
@@ -54,6 +56,7 @@ module tb_sbuf;
   int unsigned errors = 0;
 
   layer_cfg_t cfg;
+  logic cfg_load;
   logic load_valid;
   logic load_ready;
   sbuf_load_t load;
@@ -66,6 +69,7 @@ module tb_sbuf;
   beat_t dma_data;
   logic [NumSpus-1:0] item_valid;
   window_item_t [NumSpus-1:0] item;
+  logic [NumSpus-1:0] item_take;
   logic [NumSpus-1:0] item_ack;
   logic [NumSpus-1:0] read_valid;
   logic [NumSpus-1:0] read_ready;
@@ -78,6 +82,7 @@ module tb_sbuf;
       .rst_ni                   (rst_n),
       .core_all_clear_i         (core_all_clear),
       .seq_all_cfg_i            (cfg),
+      .seq_all_cfg_load_i       (cfg_load),
       .seq_sbuf_load_valid_i    (load_valid),
       .sbuf_seq_load_ready_o    (load_ready),
       .seq_sbuf_load_i          (load),
@@ -90,6 +95,7 @@ module tb_sbuf;
       .dma_sbuf_read_data_i     (dma_data),
       .sbuf_spu_item_valid_o    (item_valid),
       .sbuf_spu_item_o          (item),
+      .spu_sbuf_item_take_i     (item_take),
       .spu_sbuf_item_ack_i      (item_ack),
       .spu_sbuf_read_valid_i    (read_valid),
       .sbuf_spu_read_ready_o    (read_ready),
@@ -163,6 +169,10 @@ module tb_sbuf;
   logic bank_sorted_reads;
   int unsigned spu_order[NumSpus][$];
   int unsigned spu_wait[NumSpus];
+  int unsigned cover_ring_full;
+  int unsigned cover_items_full;
+  int unsigned cover_forced_write;
+  int unsigned cover_dir_overlap;
   logic spus_enabled;
 
   // Layer configuration, left static while a phase runs
@@ -179,6 +189,10 @@ module tb_sbuf;
     cfg.in_width = SizeWidth'(width);
     cfg.in_code_width = CodeWidthWidth'(code_width);
     cfg.in_packet_max = PacketLenWidth'(packet_max);
+    cfg_load <= 1'b1;
+    @(posedge clk);
+    cfg_load <= 1'b0;
+    repeat (2) @(posedge clk);
   endtask
 
   function automatic logic [127:0] random_beat();
@@ -412,20 +426,6 @@ module tb_sbuf;
     return sbuf_addr_t'((a + b) % SbufBeats);
   endfunction
 
-  // Bank contents, read behind the RAM wrappers
-  function automatic logic [127:0] ring_peek(sbuf_addr_t addr);
-    case (addr % SbufBanks)
-      0: return u_dut.u_ring.gen_bank[0].u_bank.mem_q[addr/SbufBanks];
-      1: return u_dut.u_ring.gen_bank[1].u_bank.mem_q[addr/SbufBanks];
-      2: return u_dut.u_ring.gen_bank[2].u_bank.mem_q[addr/SbufBanks];
-      3: return u_dut.u_ring.gen_bank[3].u_bank.mem_q[addr/SbufBanks];
-      4: return u_dut.u_ring.gen_bank[4].u_bank.mem_q[addr/SbufBanks];
-      5: return u_dut.u_ring.gen_bank[5].u_bank.mem_q[addr/SbufBanks];
-      6: return u_dut.u_ring.gen_bank[6].u_bank.mem_q[addr/SbufBanks];
-      default: return u_dut.u_ring.gen_bank[7].u_bank.mem_q[addr/SbufBanks];
-    endcase
-  endfunction
-
   // Expected ring reads of a window once its base is known
   task automatic publish_window(window_c window, sbuf_addr_t base);
     window.published = 1'b1;
@@ -612,22 +612,14 @@ module tb_sbuf;
                   end
                   publish_window(window, item[spu].ring_base);
                   published_count++;
-                  // The whole window must be in the banks by the time its item shows
-                  foreach (window.read_addr[index]) begin
-                    if (ring_peek(window.read_addr[index]) !== window.read_data[index]) begin
-                      fail($sformatf(
-                           "window %0d visible before ring %0d was written",
-                           spu_window[spu],
-                           window.read_addr[index]
-                           ));
-                      break;
-                    end
-                  end
+                  // The checker asserts that the window's beats landed before its item showed
                   predicted_base = (predicted_base + window.table_beats + window.packet_beats) %
                       SbufBeats;
                 end else if (item[spu].ring_base != window.base) begin
                   fail($sformatf("SPU %0d sees window %0d at another base", spu, spu_window[spu]));
                 end
+                // The item is taken as its reads begin and acknowledged after the last one
+                item_take[spu] <= 1'b1;
                 spu_state[spu] = SpuDelay;
                 spu_delay[spu] = urange(0, spu_slowness[spu]);
                 spu_position[spu] = 0;
@@ -643,6 +635,7 @@ module tb_sbuf;
             end
           end
           SpuDelay: begin
+            item_take[spu] <= 1'b0;
             if (spu_delay[spu] == 0) spu_state[spu] = SpuRead;
             else spu_delay[spu]--;
           end
@@ -659,7 +652,6 @@ module tb_sbuf;
             end
           end
           SpuAck: begin
-            if (!item_valid[spu]) fail($sformatf("SPU %0d item vanished before its ack", spu));
             item_ack[spu] <= 1'b1;
             spu_state[spu] = SpuAckDone;
           end
@@ -689,28 +681,6 @@ module tb_sbuf;
 
   always @(negedge clk) begin
     if (rst_n && malformed_row) malformed_seen++;
-  end
-
-  // Coverage of the corner cases this testbench is meant to reach
-  int unsigned cover_ring_full;
-  int unsigned cover_items_full;
-  int unsigned cover_forced_write;
-  int unsigned cover_dir_overlap;
-
-  always @(posedge clk) begin
-    if (rst_n && !core_all_clear) begin
-      if (u_dut.u_loader.slot_state_q[u_dut.u_loader.issue_slot_q] == 3'd1 &&
-          !u_dut.u_loader.issue_active_q && !u_dut.u_loader.allocate)
-        cover_ring_full++;
-      if (!u_dut.item_room) cover_items_full++;
-      for (int bank = 0; bank < SbufBanks; bank++) begin
-        if (u_dut.u_ring.bank_write[bank] && u_dut.u_ring.bank_request[bank] != '0)
-          cover_forced_write++;
-      end
-      if (u_dut.u_check.state_q != 2'd0 && u_dut.u_loader.slot_state_q[0] >= 3'd2 &&
-          u_dut.u_loader.slot_state_q[1] >= 3'd2)
-        cover_dir_overlap++;
-    end
   end
 
   always @(posedge clk) begin
@@ -749,6 +719,7 @@ module tb_sbuf;
       spu_position[spu] = 0;
       spu_pending[spu].delete();
       spu_wait[spu]   = 0;
+      item_take[spu]  = 1'b0;
       item_ack[spu]   = 1'b0;
       read_valid[spu] = 1'b0;
     end
@@ -929,6 +900,11 @@ module tb_sbuf;
     plan_phase(32'h5000_0000, 4, 40, MaxWindowRows);
     wait_phase("after clear");
 
+    // The corner-case counts come from the S-Buffer's bound checker
+    cover_ring_full = u_dut.u_sbuf_chk.cover_ring_full;
+    cover_items_full = u_dut.u_sbuf_chk.cover_items_full;
+    cover_forced_write = u_dut.u_sbuf_chk.cover_forced_write;
+    cover_dir_overlap = u_dut.u_sbuf_chk.cover_dir_overlap;
     $display("tb_sbuf: cycles waiting for ring space %0d, with the item queue full %0d",
              cover_ring_full, cover_items_full);
     $display("tb_sbuf: forced bank writes %0d, directory fetches beside two loading windows %0d",

@@ -19,6 +19,7 @@ module tb_spu;
 
   // Stimulus driven into the design, assigned only at clock edges
   layer_cfg_t cfg;
+  logic cfg_load;
   ctx_job_t [NumContexts-1:0] ctx;
   logic cmd_valid;
   weight_cmd_t cmd;
@@ -45,6 +46,7 @@ module tb_spu;
   logic [SpusPerGroup-1:0] write_valid;
   wbuf_write_t write;
   logic [SpusPerGroup-1:0][WbufBlocks-1:0] slot_free;
+  logic [SpusPerGroup-1:0] item_take;
   logic [SpusPerGroup-1:0] item_ack;
   logic [SpusPerGroup-1:0] sbuf_read_valid;
   sbuf_addr_t [SpusPerGroup-1:0] sbuf_read_addr;
@@ -88,9 +90,11 @@ module tb_spu;
         .rst_ni                  (rst_n),
         .core_all_clear_i        (clear),
         .seq_all_cfg_i           (cfg),
+        .seq_all_cfg_load_i      (cfg_load),
         .sched_all_ctx_i         (ctx),
         .sbuf_spu_item_valid_i   (item_valid[spu]),
         .sbuf_spu_item_i         (item[spu]),
+        .spu_sbuf_item_take_o    (item_take[spu]),
         .spu_sbuf_item_ack_o     (item_ack[spu]),
         .spu_sbuf_read_valid_o   (sbuf_read_valid[spu]),
         .sbuf_spu_read_ready_i   (sbuf_ready[spu]),
@@ -333,6 +337,7 @@ module tb_spu;
   int unsigned placed;
   int unsigned freed;
   int unsigned acked[SpusPerGroup];
+  int unsigned taken[SpusPerGroup];
 
   function automatic int unsigned ring_at(int unsigned offset);
     return (ring_tail + offset) % SbufBeats;
@@ -521,13 +526,30 @@ module tb_spu;
           if (sbuf_read_addr[spu] >= SbufBeats)
             fail($sformatf("ring read at %0d", sbuf_read_addr[spu]));
           else sbuf_stage[spu] = ring[sbuf_read_addr[spu]];
+          // Only windows taken and not yet acknowledged may be read
+          begin
+            bit live;
+            live = 1'b0;
+            for (int unsigned index = acked[spu]; index < taken[spu]; index++) begin
+              if ((int'(sbuf_read_addr[spu]) + SbufBeats - int'(windows[index].item.ring_base)) %
+                  SbufBeats < windows[index].beats)
+                live = 1'b1;
+            end
+            if (!live)
+              fail($sformatf("SPU %0d reads %0d outside its live windows", spu, sbuf_read_addr[spu]
+                   ));
+          end
         end
       end
 
       // Items and window release
       for (int spu = 0; spu < SpusPerGroup; spu++) begin
+        if (item_take[spu]) begin
+          if (!item_valid[spu]) fail($sformatf("SPU %0d took no item", spu));
+          taken[spu]++;
+        end
         if (item_ack[spu]) begin
-          if (!item_valid[spu]) fail($sformatf("SPU %0d acknowledged no item", spu));
+          if (acked[spu] >= taken[spu]) fail($sformatf("SPU %0d acknowledged no item", spu));
           acked[spu]++;
         end
       end
@@ -537,8 +559,8 @@ module tb_spu;
       end
       if (items_enabled) void'(place_window());
       for (int spu = 0; spu < SpusPerGroup; spu++) begin
-        item_valid[spu] <= items_enabled && acked[spu] < placed;
-        item[spu] <= (acked[spu] < windows.size()) ? windows[acked[spu]].item : '0;
+        item_valid[spu] <= items_enabled && taken[spu] < placed;
+        item[spu] <= (taken[spu] < windows.size()) ? windows[taken[spu]].item : '0;
         sbuf_ready[spu] <= $urandom_range(99) < sbuf_ready_percent;
       end
 
@@ -594,9 +616,13 @@ module tb_spu;
     make_reference();
     make_items();
     make_commands();
+    cfg_load <= 1'b1;
+    @(posedge clk);
+    cfg_load <= 1'b0;
     placed = 0;
     freed = 0;
     acked = '{default: 0};
+    taken = '{default: 0};
     ring_used = 0;
     ring_tail = $urandom_range(SbufBeats - 1);
     seen_events = '{default: 0};
@@ -770,6 +796,7 @@ module tb_spu;
     dma_ready_percent = 80;
     sbuf_ready_percent = 80;
     clear = 1'b0;
+    cfg_load = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
