@@ -1075,9 +1075,9 @@ module tb_fetch_env
       '{8, 8, 64, 3, 1, 1, 4, 100, 2, 2, 0, 0, 0, 0, 90, 90, 90, 5, 0, 0, 0, 0},
       '{8, 128, 4, 1, 1, 0, 8, 900, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 8, 0, 0, 0},
       '{8, 128, 4, 1, 1, 0, 3, 50, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 8, 0, 0, 0},
-      // Every pair is its item's last, decoders fill behind a slow launch and the ring is full,
-      // so items end with private rows still to read
-      '{12, 64, 32, 1, 1, 0, 8, 600, 4, 1, 0, 0, 0, 0, 90, 15, 90, 90, 12, 0, 0, 0}
+      // Every pair is its item's last, every channel row is longer than the beat FIFO and so
+      // private, and four windows fill the ring, so items end with private rows still to read
+      '{12, 128, 32, 1, 1, 0, 8, 700, 4, 1, 0, 0, 0, 0, 90, 15, 90, 90, 6, 0, 0, 0}
   };
   int only_layer;
   int first_layer;
