@@ -313,12 +313,10 @@ header row records       6         row tokens                  flops
 private rows owed        34        descriptor queue            counters
 =======================  ========  ==========================  ============
 
-Three queues of more than 1,000 bits stay in flops. The stream FIFO and the
-beat FIFO show their first entries to the launch and to the codeword cutter
-every cycle. The accumulator takes the whole head of the weight-set queue
-(1,032 bits), so only its second entry could move to a register file. The
-six row records of 402 bits each would need nine register-file macros that
-are each mostly empty. The bound checker of each fetch unit prints the
+Two queues of more than 1,000 bits stay in flops. The accumulator takes the
+whole head of the weight-set queue (1,032 bits), so only its second entry
+could move to a register file. The six row records of 402 bits each would
+need nine register-file macros that are each mostly empty. The bound checker of each fetch unit prints the
 high-water mark of every queue at the end of a run (``queue marks``).
 
 Launch
