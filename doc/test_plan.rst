@@ -471,10 +471,12 @@ The rows of the wiring tops (m89 to m94 on ``tb-top_smoke``, m107 and m108
 on ``sensor-smoke``) are outside CI, because each needs a build of a whole
 top-level testbench.
 
-Row m08 survived until ``tb_fetch`` gained its broadcast check. The check
-fails when a decoder takes a row as private although it has beat credit
-for the whole row and has had no private row of its own for 40 cycles,
-which the fault causes in the cycle after every end-of-pair entry.
+Row m08 survived until ``tb_fetch`` gained its broadcast check. That check
+excused a private row within 40 cycles of the decoder's own last private
+row. It is now an assertion of the fetch unit's bound checker
+(``broadcast_when_room``), which fails when a decoder takes a row as private
+although it has beat credit for the whole row and no private row of its own
+still to read, and the reverse.
 
 The status column holds each row's result or its waiver. The first 30 rows
 are from one run of ``make mutants-ci`` with ``JOBS=2``, which took 16.8
