@@ -76,7 +76,10 @@ Global control
 --------------
 
 ``seq_all_cfg`` carries the decoded descriptor and is stable while a layer
-runs. ``sched_all_ctx`` is the table of the four context slots.
+runs. ``seq_all_cfg_load`` pulses for one cycle once the checks have filled
+in every field, which is the cycle in which units that keep their own copy of
+layer settings should load it. ``sched_all_ctx`` is the table of the four
+context slots.
 ``core_all_clear`` is a one-cycle pulse from the sequencer that returns every
 unit's control state to its reset value (it ends a flush). Units must treat
 it exactly like a reset of their control flops; RAM contents are left alone.
@@ -114,14 +117,47 @@ An item carries three flags. ``last_ib`` marks the context's last item.
 ``release_ib`` marks the last item of its ``ib`` in the batch.
 ``release_all`` marks the last item of the pass.
 
+Layer start
+~~~~~~~~~~~
+
+At ``START`` the only read is the descriptor. Once it has passed its checks
+the reads that depend on nothing else go out together: the row pointer tables
+of the first pass, one request per existing group, the directory of the first
+window and, for a resident layer, the first pass's weights. The weight
+commands wait until the tiler has sent its table requests, because the DMA
+returns beats in request order and the tables are needed first. The first
+window always starts at row 0 of input region ``(t = 0, ib = 0)``, so its
+directory beats lie at ``in_base`` and number at most ``min(ceil(H_in / 4),
+18)``, whatever the cut of the first tile turns out to be. ``esn_dir_prefetch``
+reads those beats on the descriptor client, which is idle while a layer runs,
+and holds them. It sits on the S-Buffer's window client and answers the
+S-Buffer's first request of the layer from the held beats when the request
+starts at ``in_base`` and asks for no more beats than are held (or arriving).
+Any other first request drops the held beats and goes to the DMA, as every
+later request does.
+
+The tiler cuts the first tile once all tables of the pass have arrived and
+been checked, and the issuer then requests the tile's masks and the first
+window. The window's directory is already here, so its rows are checked at
+once and the packets are requested. So the start costs three read latencies
+in a row: the descriptor, then the tables (with the directory beside them),
+then the masks and the packets side by side. The first pair waits for both of
+those and for its weight blocks.
+
+We do not request the masks before the tables have arrived. A tile's entry
+count is known only from the table, and a guessed count either cuts the tile
+short or takes the next tile's entries into its slot, after which the SPUs'
+entry counts never match.
+
 Tile masks
 ~~~~~~~~~~
 
 The issuer requests a tile's masks once the tile slot is free and then
 allocates the tile's first batch and sends its window loads at once, so the
-windows load while the masks do. At the first tile of a resident pass the
-pass's weight commands follow the mask request, so the masks and the first
-windows are not read behind a whole pass of weight blocks. The mask loader keeps up to 64 beats per
+windows load while the masks do. At the first tile of every later pass of a
+resident layer the pass's weight commands follow the mask request, so the
+masks and the first windows are not read behind a whole pass of weight
+blocks. The mask loader keeps up to 64 beats per
 group in flight (a whole tile of 256 entries), in requests of up to 16 beats.
 Each SPU counts the mask entries that reach its group for each tile slot
 since the slot's tile start, and starts the pairs of an item only when that
@@ -141,7 +177,8 @@ slot ``(j >> 1) mod 64`` of that SPU.
 
 A layer is *resident* when ``n_ib * k^2 <= 128`` (``weights_resident``): the
 sequencer sends each existing group one weight command for the whole pass
-after the mask request of the pass's first tile, and the blocks stay until the SPU releases them all at the item
+(see layer start for when), and the blocks stay until the SPU releases them
+all at the item
 with ``release_all``. Otherwise the layer is *streamed*: for every batch and
 every ``ib`` the sequencer sends one command covering that ``ib``'s ``k^2``
 blocks to each group that has mask entries in the tile, and the SPU releases

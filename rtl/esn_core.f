@@ -7,6 +7,7 @@ rtl/esn_regs.sv
 rtl/esn_dma_read.sv
 rtl/esn_dma_write.sv
 rtl/esn_dma.sv
+rtl/esn_dir_prefetch.sv
 rtl/esn_sbuf_check.sv
 rtl/esn_sbuf_loader.sv
 rtl/esn_sbuf_ring.sv

@@ -127,6 +127,20 @@ module esn_core
   // Sequencer's own descriptor and row pointer reads
   logic [1:0] seq_dma_read_req_valid;
   dma_req_t [1:0] seq_dma_read_req;
+  logic [1:0] dma_seq_read_req_ready;
+
+  // First-window directory prefetch, on the descriptor client
+  logic seq_all_cfg_load;
+  logic prefetch_dma_read_req_valid;
+  logic dma_prefetch_read_req_ready;
+  logic prefetch_dma_read_busy;
+  dma_req_t prefetch_dma_read_req;
+  logic sbuf_prefetch_req_valid;
+  logic prefetch_sbuf_req_ready;
+  dma_req_t sbuf_prefetch_req;
+  logic prefetch_sbuf_read_valid;
+  logic prefetch_sbuf_read_last;
+  beat_t prefetch_sbuf_read_data;
 
   // Sequencer to buffers and scheduler
   logic seq_mbuf_load_valid;
@@ -252,8 +266,9 @@ module esn_core
       .dma_seq_error_addr_i      (dma_seq_error_addr),
       .seq_all_clear_o           (core_all_clear),
       .seq_all_cfg_o             (seq_all_cfg),
+      .seq_all_cfg_load_o        (seq_all_cfg_load),
       .seq_dma_read_req_valid_o  (seq_dma_read_req_valid),
-      .dma_seq_read_req_ready_i  (dma_client_read_req_ready[RdRowptr:RdDescriptor]),
+      .dma_seq_read_req_ready_i  (dma_seq_read_req_ready),
       .seq_dma_read_req_o        (seq_dma_read_req),
       .dma_seq_read_valid_i      (dma_client_read_valid[RdRowptr:RdDescriptor]),
       .dma_seq_read_last_i       (dma_client_read_last),
@@ -279,18 +294,30 @@ module esn_core
       .group_seq_idle_i          (group_seq_idle)
   );
 
-  // The class-count read-back shares the descriptor read client, which is free while the
-  // sequencer holds the end of the chain for the class frame.
+  // The class-count read-back and the directory prefetch share the descriptor read client. The
+  // prefetch runs only after a descriptor has been read and checked, and the class frame only
+  // while the sequencer holds the end of the chain, so their beats never interleave.
   always_comb begin
     client_dma_read_req_valid[RdRowptr:RdDescriptor] = seq_dma_read_req_valid;
     client_dma_read_req[RdRowptr:RdDescriptor] = seq_dma_read_req;
+    dma_seq_read_req_ready = dma_client_read_req_ready[RdRowptr:RdDescriptor];
+    if (prefetch_dma_read_busy) begin
+      dma_seq_read_req_ready[1'(RdDescriptor)] = 1'b0;
+    end
+    if (prefetch_dma_read_req_valid) begin
+      client_dma_read_req_valid[RdDescriptor] = 1'b1;
+      client_dma_read_req[RdDescriptor] = prefetch_dma_read_req;
+    end
     if (bin_dma_read_req_valid_i) begin
       client_dma_read_req_valid[RdDescriptor] = 1'b1;
       client_dma_read_req[RdDescriptor] = bin_dma_read_req_i;
+      dma_seq_read_req_ready[1'(RdDescriptor)] = 1'b0;
     end
   end
 
   assign dma_bin_read_req_ready_o = dma_client_read_req_ready[RdDescriptor];
+  assign dma_prefetch_read_req_ready = dma_client_read_req_ready[RdDescriptor]
+      && !bin_dma_read_req_valid_i;
   assign dma_bin_read_valid_o = dma_client_read_valid[RdDescriptor];
   assign dma_bin_read_data_o = dma_client_read_data;
 
@@ -394,12 +421,12 @@ module esn_core
       .sbuf_seq_load_ready_o    (sbuf_seq_load_ready),
       .seq_sbuf_load_i          (seq_sbuf_load),
       .sbuf_seq_idle_o          (sbuf_seq_idle),
-      .sbuf_dma_read_req_valid_o(client_dma_read_req_valid[RdWindow]),
-      .dma_sbuf_read_req_ready_i(dma_client_read_req_ready[RdWindow]),
-      .sbuf_dma_read_req_o      (client_dma_read_req[RdWindow]),
-      .dma_sbuf_read_valid_i    (dma_client_read_valid[RdWindow]),
-      .dma_sbuf_read_last_i     (dma_client_read_last),
-      .dma_sbuf_read_data_i     (dma_client_read_data),
+      .sbuf_dma_read_req_valid_o(sbuf_prefetch_req_valid),
+      .dma_sbuf_read_req_ready_i(prefetch_sbuf_req_ready),
+      .sbuf_dma_read_req_o      (sbuf_prefetch_req),
+      .dma_sbuf_read_valid_i    (prefetch_sbuf_read_valid),
+      .dma_sbuf_read_last_i     (prefetch_sbuf_read_last),
+      .dma_sbuf_read_data_i     (prefetch_sbuf_read_data),
       .sbuf_spu_item_valid_o    (sbuf_spu_item_valid),
       .sbuf_spu_item_o          (sbuf_spu_item),
       .spu_sbuf_item_ack_i      (spu_sbuf_item_ack),
@@ -408,6 +435,35 @@ module esn_core
       .spu_sbuf_read_addr_i     (spu_sbuf_read_addr),
       .sbuf_spu_read_data_o     (sbuf_spu_read_data),
       .sbuf_regs_malformed_row_o(sbuf_regs_malformed_row)
+  );
+
+  esn_dir_prefetch u_prefetch (
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .core_all_clear_i               (core_all_clear),
+      .seq_dma_flush_i                (seq_dma_flush),
+      .seq_prefetch_start_i           (seq_all_cfg_load),
+      .seq_prefetch_in_base_i         (seq_all_cfg.in_base),
+      .seq_prefetch_in_height_i       (seq_all_cfg.in_height),
+      .prefetch_dma_read_req_valid_o  (prefetch_dma_read_req_valid),
+      .dma_prefetch_read_req_ready_i  (dma_prefetch_read_req_ready),
+      .prefetch_dma_read_req_o        (prefetch_dma_read_req),
+      .dma_prefetch_read_valid_i      (dma_client_read_valid[RdDescriptor]),
+      .dma_prefetch_read_last_i       (dma_client_read_last),
+      .dma_prefetch_read_data_i       (dma_client_read_data),
+      .prefetch_dma_read_busy_o       (prefetch_dma_read_busy),
+      .sbuf_prefetch_req_valid_i      (sbuf_prefetch_req_valid),
+      .prefetch_sbuf_req_ready_o      (prefetch_sbuf_req_ready),
+      .sbuf_prefetch_req_i            (sbuf_prefetch_req),
+      .prefetch_sbuf_read_valid_o     (prefetch_sbuf_read_valid),
+      .prefetch_sbuf_read_last_o      (prefetch_sbuf_read_last),
+      .prefetch_sbuf_read_data_o      (prefetch_sbuf_read_data),
+      .prefetch_dma_window_req_valid_o(client_dma_read_req_valid[RdWindow]),
+      .dma_prefetch_window_req_ready_i(dma_client_read_req_ready[RdWindow]),
+      .prefetch_dma_window_req_o      (client_dma_read_req[RdWindow]),
+      .dma_prefetch_window_valid_i    (dma_client_read_valid[RdWindow]),
+      .dma_prefetch_window_last_i     (dma_client_read_last),
+      .dma_prefetch_window_data_i     (dma_client_read_data)
   );
 
   esn_mbuf u_mbuf (

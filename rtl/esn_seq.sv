@@ -37,6 +37,7 @@ module esn_seq
     output logic                           seq_all_clear_o,
     // Layer configuration
     output layer_cfg_t                     seq_all_cfg_o,
+    output logic                           seq_all_cfg_load_o,
     // DMA read clients (RdDescriptor, RdRowptr)
     output logic        [             1:0] seq_dma_read_req_valid_o,
     input  logic        [             1:0] dma_seq_read_req_ready_i,
@@ -102,6 +103,7 @@ module esn_seq
   logic [DescKeptBeats*WordsPerBeat-1:0][31:0] desc_q;
   logic [2:0] desc_beat_q;
   layer_cfg_t cfg_q;
+  logic cfg_load_q;
   logic range_err_q;
   logic align_err_q;
   logic shape_err_q;
@@ -140,6 +142,7 @@ module esn_seq
   logic tiler_issuer_last_pass;
   logic [CoordWidth-1:0] tiler_issuer_window_row_first;
   logic [WindowRowWidth-1:0] tiler_issuer_window_rows;
+  logic tiler_issuer_tables_sent;
 
   // Descriptor fields as written
   logic [31:0] word0, word1, word2, word3;
@@ -481,8 +484,21 @@ module esn_seq
     end
   end
 
-  assign seq_all_cfg_o = cfg_q;
+  assign seq_all_cfg_o   = cfg_q;
   assign seq_tiler_start = (state_q == SeqCheckDone) && !desc_fail && !flush_start;
+
+  // Settings strobe, one cycle after the last check stage has completed the configuration
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_load_q <= 1'b0;
+    end else if (seq_all_clear_o) begin
+      cfg_load_q <= 1'b0;
+    end else begin
+      cfg_load_q <= seq_tiler_start;
+    end
+  end
+
+  assign seq_all_cfg_load_o = cfg_load_q;
 
   // Outputs to the registers and the flush
   assign seq_regs_busy_o = busy_q;
@@ -516,7 +532,8 @@ module esn_seq
       .tiler_issuer_last_tile_o       (tiler_issuer_last_tile),
       .tiler_issuer_last_pass_o       (tiler_issuer_last_pass),
       .tiler_issuer_window_row_first_o(tiler_issuer_window_row_first),
-      .tiler_issuer_window_rows_o     (tiler_issuer_window_rows)
+      .tiler_issuer_window_rows_o     (tiler_issuer_window_rows),
+      .tiler_issuer_tables_sent_o     (tiler_issuer_tables_sent)
   );
 
   esn_tile_issuer u_issuer (
@@ -535,6 +552,7 @@ module esn_seq
       .tiler_issuer_last_pass_i       (tiler_issuer_last_pass),
       .tiler_issuer_window_row_first_i(tiler_issuer_window_row_first),
       .tiler_issuer_window_rows_i     (tiler_issuer_window_rows),
+      .tiler_issuer_tables_sent_i     (tiler_issuer_tables_sent),
       .issuer_mbuf_load_valid_o       (seq_mbuf_load_valid_o),
       .mbuf_issuer_load_ready_i       (mbuf_seq_load_ready_i),
       .issuer_mbuf_load_o             (seq_mbuf_load_o),

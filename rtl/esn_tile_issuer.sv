@@ -24,6 +24,7 @@ module esn_tile_issuer
     input  logic                             tiler_issuer_last_pass_i,
     input  logic        [    CoordWidth-1:0] tiler_issuer_window_row_first_i,
     input  logic        [WindowRowWidth-1:0] tiler_issuer_window_rows_i,
+    input  logic                             tiler_issuer_tables_sent_i,
     // Tile masks
     output logic                             issuer_mbuf_load_valid_o,
     input  logic                             mbuf_issuer_load_ready_i,
@@ -49,6 +50,7 @@ module esn_tile_issuer
 
   typedef enum logic [3:0] {
     IssIdle,
+    IssWeightFirst,
     IssWeightPass,
     IssMaskWait,
     IssMaskReq,
@@ -90,6 +92,9 @@ module esn_tile_issuer
   logic [GroupWidth-1:0] wcmd_group;
   logic wcmd_fire;
   logic mask_pending_q;
+  logic started_q;
+  logic weights_first_q;
+  logic [NumGroups-1:0] first_pass_exists;
   logic mask_fire;
   logic alloc_fire;
   logic load_fire;
@@ -97,7 +102,7 @@ module esn_tile_issuer
   logic [NumGroups-1:0] ib_cmd_groups;
   ctx_job_t job;
 
-  assign issuer_tiler_tile_ready_o = (iss_state_q == IssIdle);
+  assign issuer_tiler_tile_ready_o = (iss_state_q == IssIdle) && !weights_first_q;
   assign tile_pop = tiler_issuer_tile_valid_i && issuer_tiler_tile_ready_o;
   // One timestep per resident batch, so that each context closes and commits while the next
   // one computes, where two interleaved timesteps would both close at the batch end
@@ -128,12 +133,20 @@ module esn_tile_issuer
     end
   end
 
-  assign issuer_wfetch_cmd_valid_o = ((iss_state_q == IssWeightPass) || (iss_state_q == IssWeightIb))
-      ? wcmd_onehot : '0;
-  assign issuer_wfetch_cmd_o.ob = cur_tile_q.group_ob[wcmd_group];
-  assign issuer_wfetch_cmd_o.ib_first = (iss_state_q == IssWeightPass) ? '0 : ib_q;
-  assign issuer_wfetch_cmd_o.ib_count = (iss_state_q == IssWeightPass) ? cfg.in_blocks
-      : (BlockWidth + 1)'(1);
+  // The first pass of a resident layer has blocks 0 to 3, one per group
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      first_pass_exists[g] = ((BlockWidth + 1)'(g) < cfg.out_blocks);
+    end
+  end
+
+  assign issuer_wfetch_cmd_valid_o = ((iss_state_q == IssWeightFirst)
+      || (iss_state_q == IssWeightPass) || (iss_state_q == IssWeightIb)) ? wcmd_onehot : '0;
+  assign issuer_wfetch_cmd_o.ob = (iss_state_q == IssWeightFirst) ? BlockWidth'(wcmd_group)
+      : cur_tile_q.group_ob[wcmd_group];
+  assign issuer_wfetch_cmd_o.ib_first = (iss_state_q == IssWeightIb) ? ib_q : '0;
+  assign issuer_wfetch_cmd_o.ib_count = (iss_state_q == IssWeightIb) ? (BlockWidth + 1)'(1)
+      : cfg.in_blocks;
   assign wcmd_fire = (issuer_wfetch_cmd_valid_o & wfetch_issuer_cmd_ready_i) != '0;
 
   // Mask load
@@ -189,9 +202,19 @@ module esn_tile_issuer
   always_comb begin
     iss_state_d = iss_state_q;
     unique case (iss_state_q)
+      // The first pass's resident weights need only the descriptor, so they are requested
+      // while the tiler still waits for the row pointer tables. They follow the table requests,
+      // because the DMA returns beats in request order.
       IssIdle: begin
-        if (tile_pop) begin
+        if (weights_first_q && tiler_issuer_tables_sent_i) begin
+          iss_state_d = IssWeightFirst;
+        end else if (tile_pop) begin
           iss_state_d = IssMaskWait;
+        end
+      end
+      IssWeightFirst: begin
+        if (wcmd_fire && ((wcmd_pending_q & ~wcmd_onehot) == '0)) begin
+          iss_state_d = IssIdle;
         end
       end
       IssWeightPass: begin
@@ -278,6 +301,8 @@ module esn_tile_issuer
       region_q <= '0;
       wcmd_pending_q <= '0;
       mask_pending_q <= 1'b0;
+      started_q <= 1'b0;
+      weights_first_q <= 1'b0;
     end else if (seq_issuer_clear_i || seq_issuer_start_i) begin
       tile_slot_q <= 1'b0;
       t0_q <= '0;
@@ -289,12 +314,24 @@ module esn_tile_issuer
       region_q <= '0;
       wcmd_pending_q <= '0;
       mask_pending_q <= 1'b0;
+      started_q <= seq_issuer_start_i && !seq_issuer_clear_i;
+      weights_first_q <= 1'b0;
     end else begin
+      // The configuration is complete one cycle after the start
+      started_q <= 1'b0;
+      if (started_q && cfg.weights_resident) begin
+        weights_first_q <= 1'b1;
+        wcmd_pending_q  <= first_pass_exists;
+      end
+      if (iss_state_q == IssWeightFirst) begin
+        weights_first_q <= 1'b0;
+      end
+
       // Tile start
       if (tile_pop) begin
         t0_q <= '0;
         t_base_q <= cfg.in_base;
-        if (cfg.weights_resident && tiler_issuer_first_tile_i) begin
+        if (cfg.weights_resident && tiler_issuer_first_tile_i && (tiler_issuer_pass_i != '0)) begin
           wcmd_pending_q <= tiler_issuer_tile_i.group_exists;
         end
       end

@@ -28,7 +28,8 @@ module esn_tiler
     output logic                            tiler_issuer_last_tile_o,
     output logic                            tiler_issuer_last_pass_o,
     output logic       [    CoordWidth-1:0] tiler_issuer_window_row_first_o,
-    output logic       [WindowRowWidth-1:0] tiler_issuer_window_rows_o
+    output logic       [WindowRowWidth-1:0] tiler_issuer_window_rows_o,
+    output logic                            tiler_issuer_tables_sent_o
 );
 
   localparam int unsigned RowWidth = SizeWidth;
@@ -531,5 +532,6 @@ module esn_tiler
   assign tiler_issuer_last_pass_o = tile_q.last_pass;
   assign tiler_issuer_window_row_first_o = tile_q.window_row_first;
   assign tiler_issuer_window_rows_o = tile_q.window_rows;
+  assign tiler_issuer_tables_sent_o = (cut_state_q != CutTableReq);
 
 endmodule

@@ -114,6 +114,20 @@ module esn_bind;
       .group_sched_commit_done_i (group_sched_commit_done_i)
   );
 
+  bind esn_dir_prefetch esn_dir_prefetch_chk u_dir_prefetch_chk (
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .core_all_clear_i               (core_all_clear_i),
+      .prefetch_dma_read_req_valid_o  (prefetch_dma_read_req_valid_o),
+      .dma_prefetch_read_req_ready_i  (dma_prefetch_read_req_ready_i),
+      .prefetch_dma_read_req_o        (prefetch_dma_read_req_o),
+      .prefetch_dma_window_req_valid_o(prefetch_dma_window_req_valid_o),
+      .dma_prefetch_window_valid_i    (dma_prefetch_window_valid_i),
+      .play_valid_q                   (play_valid_q),
+      .take                           (take),
+      .outstanding_q                  (outstanding_q)
+  );
+
   bind esn_dma esn_dma_chk u_dma_chk (
       .clk_i                        (clk_i),
       .rst_ni                       (rst_ni),
@@ -336,6 +350,7 @@ module esn_bind;
       .dma_seq_idle_i          (dma_seq_idle_i),
       .seq_all_clear_o         (seq_all_clear_o),
       .seq_all_cfg_o           (seq_all_cfg_o),
+      .seq_all_cfg_load_o      (seq_all_cfg_load_o),
       .seq_dma_read_req_valid_o(seq_dma_read_req_valid_o),
       .dma_seq_read_req_ready_i(dma_seq_read_req_ready_i),
       .seq_dma_read_req_o      (seq_dma_read_req_o),

@@ -15,6 +15,7 @@ module esn_seq_chk
     input logic                        dma_seq_idle_i,
     input logic                        seq_all_clear_o,
     input layer_cfg_t                  seq_all_cfg_o,
+    input logic                        seq_all_cfg_load_o,
     input logic        [          1:0] seq_dma_read_req_valid_o,
     input logic        [          1:0] dma_seq_read_req_ready_i,
     input dma_req_t    [          1:0] seq_dma_read_req_o,
@@ -31,6 +32,16 @@ module esn_seq_chk
     input logic                        sched_seq_alloc_ready_i,
     input ctx_job_t                    seq_sched_alloc_job_o
 );
+
+  // The settings strobe is a single pulse, and the configuration it marks holds after it
+  cfg_load_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_cfg_load_o |=> !seq_all_cfg_load_o);
+  cfg_load_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_cfg_load_o && !seq_all_clear_o |=> $stable(
+      seq_all_cfg_o
+  ) || seq_all_clear_o);
 
   // A request is held with a stable payload until it is taken, except
   // across the clear that ends a flush

@@ -37,6 +37,7 @@ module tb_seq;
   addr_t dma_error_addr;
   logic all_clear;
   layer_cfg_t cfg;
+  logic cfg_load;
   logic [1:0] read_req_valid;
   logic [1:0] read_req_ready;
   dma_req_t [1:0] read_req;
@@ -84,6 +85,7 @@ module tb_seq;
       .dma_seq_error_addr_i    (dma_error_addr),
       .seq_all_clear_o         (all_clear),
       .seq_all_cfg_o           (cfg),
+      .seq_all_cfg_load_o      (cfg_load),
       .seq_dma_read_req_valid_o(read_req_valid),
       .dma_seq_read_req_ready_i(read_req_ready),
       .seq_dma_read_req_o      (read_req),
@@ -362,8 +364,9 @@ module tb_seq;
         base[g] = exists[g] ? GlobalOrdinalWidth'(rowptr(l, 4 * pass + g, r0)) : '0;
       end
 
-      // Resident weights go out once per pass
-      if (tile_in_pass == 0 && n_ib(l) * k * k <= 128) begin
+      // Resident weights go out once per pass, those of the first pass as soon as the
+      // descriptor has passed its checks (planned with the layer)
+      if (tile_in_pass == 0 && pass != 0 && n_ib(l) * k * k <= 128) begin
         for (int g = 0; g < NumGroups; g++) begin
           if (exists[g]) begin
             exp_wcmd_t e;
@@ -495,8 +498,20 @@ module tb_seq;
         exp_end_addr  = desc_addr[l];
         return;
       end
-      if (n_ib(l) * f_k(l) * f_k(l) <= 128) ref_resident_layers++;
-      else ref_streamed_layers++;
+      if (n_ib(l) * f_k(l) * f_k(l) <= 128) begin
+        ref_resident_layers++;
+        for (int g = 0; g < NumGroups && g < int'(n_ob(l)); g++) begin
+          exp_wcmd_t e;
+          e.layer = 8'(l);
+          e.cmd.ob = BlockWidth'(g);
+          e.cmd.ib_first = '0;
+          e.cmd.ib_count = (BlockWidth + 1)'(n_ib(l));
+          exp_wcmds[g].push_back(e);
+          exp_wcmd_total[g]++;
+        end
+      end else begin
+        ref_streamed_layers++;
+      end
       for (int unsigned pass = 0; 4 * pass < n_ob(l); pass++) begin
         logic good;
         good = 1'b1;
@@ -804,6 +819,8 @@ module tb_seq;
   logic last_tile_slot;
   int unsigned layers_completed;
   logic cfg_checked;
+  logic cfg_strobed = 1'b0;
+  int unsigned cfg_loads;
   int unsigned inject_cycle;
   int unsigned flush_cycles;
 
@@ -899,6 +916,16 @@ module tb_seq;
           read_queue.push_back(e);
         end
         cfg_checked = 1'b0;
+        cfg_strobed = 1'b0;
+      end
+
+      // The settings strobe comes once per checked layer, with every field in place
+      if (cfg_load) begin
+        checks++;
+        cfg_loads++;
+        if (cfg_strobed) fail("second settings strobe for one descriptor");
+        if (current_layer >= 0 && current_layer < int'(num_layers)) check_cfg(current_layer);
+        cfg_strobed = 1'b1;
       end
 
       // Row pointer reads
@@ -920,6 +947,7 @@ module tb_seq;
                  ));
           end
         end
+        if (!cfg_strobed) fail("row pointer read before the settings strobe");
         if (!cfg_checked) begin
           check_cfg(current_layer);
           cfg_checked = 1'b1;
@@ -1566,6 +1594,8 @@ module tb_seq;
                 ));
     end
 
+    if (cfg_loads < layers_completed)
+      fail($sformatf("%0d settings strobes for %0d layers", cfg_loads, layers_completed));
     if (errors == 0 && layers_completed > 0) begin
       $display("PASS tb_seq: %0d checks, %0d layers, %0d tiles (%0d resident, %0d streamed layers)",
                checks, layers_completed, ref_tiles_total, ref_resident_layers, ref_streamed_layers);
