@@ -116,8 +116,18 @@ module esn_perf_core_mon
     input logic [      NumSpus-1:0][6:0] adds,
     input logic                          alloc_valid,
     input logic                          alloc_ready,
+    input logic                          layer_done,
     input logic [NumStartSteps-1:0]      step
 );
+
+  // Per-layer first and last adds of a chain, printed by the performance tests
+  logic layer_prints;
+  int unsigned layer_q;
+  logic layer_add_q;
+  longint unsigned layer_first_q;
+  longint unsigned layer_last_q;
+
+  initial layer_prints = $test$plusargs("perf=");
 
   always_comb begin
     esn_perf_pkg::measure = busy && !start;
@@ -142,6 +152,27 @@ module esn_perf_core_mon
         if (!esn_perf_pkg::any_add) esn_perf_pkg::first_add_cycle <= esn_perf_pkg::job_cycles;
         esn_perf_pkg::last_add_cycle <= esn_perf_pkg::job_cycles;
         esn_perf_pkg::any_add <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      layer_q <= 0;
+      layer_add_q <= 1'b0;
+    end else if (busy) begin
+      if (adds != '0) begin
+        if (!layer_add_q) layer_first_q <= esn_perf_pkg::job_cycles;
+        layer_last_q <= esn_perf_pkg::job_cycles;
+        layer_add_q  <= 1'b1;
+      end
+      if (layer_done) begin
+        if (layer_prints)
+          $display("PERF layer %0d: first add %0d, last add %0d, done %0d", layer_q,
+                   layer_add_q ? layer_first_q : 0, layer_add_q ? layer_last_q : 0,
+                   esn_perf_pkg::job_cycles);
+        layer_q <= layer_q + 1;
+        layer_add_q <= 1'b0;
       end
     end
   end
@@ -210,6 +241,7 @@ bind esn_core esn_perf_core_mon u_perf_core_mon (
     .adds(spu_regs_adds),
     .alloc_valid(seq_sched_alloc_valid),
     .alloc_ready(sched_seq_alloc_ready),
+    .layer_done(seq_regs_layer_done),
     .step({
       sbuf_spu_item_valid != '0,
       seq_sbuf_load_valid && sbuf_seq_load_ready,

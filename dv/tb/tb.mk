@@ -35,7 +35,7 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_maps_1x1
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
-  perf_target_w8 top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
+  perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
   top_matrix_k3_bp
 
 # Known failures, one reason each:
@@ -224,6 +224,10 @@ TB_ARGS_perf_target_w8 := +verilator+seed+63 +test=chain +seed=63 +perf=events \
   +spec="$(TB_TARGET_LAYER) density=0.1 retain=0.5 wi=8 wo=8" +timeout=4000000
 TB_ARGS_perf_skew := +verilator+seed+62 +test=chain +seed=62 +perf=spu +thin=4 \
   +spec="$(TB_TARGET_LAYER) density=0.4 retain=0.5"
+# Two target layers in a chain, for the cycles between the first layer's last add and the
+# second layer's first add (PERF layer lines)
+TB_ARGS_perf_chain := +verilator+seed+67 +test=chain +seed=67 +perf=events \
+  +spec="$(TB_TARGET_LAYER) density=0.1 retain=0.5; cout=64 k=3 s=1 p=1 t=4 retain=0.5"
 # Target layer over spike sparsity, for information (make test-sparsity)
 TB_SPARSITY := perf_sparsity_50 perf_sparsity_90 perf_sparsity_95 perf_sparsity_99
 TB_ARGS_perf_sparsity_50 := +verilator+seed+63 +test=chain +seed=63 +perf=events \
