@@ -18,6 +18,7 @@ Hierarchy
        esn_sched                   context slots, completion, commit order
        esn_dma                     AXI4 master, read and write clients
        esn_sbuf                    S-Buffer ring, window loader, item queues
+       esn_dir_prefetch            first window's directory, read at the layer start
        esn_mbuf                    tile mask loader
        esn_wfetch x4               per-group weight fetch
        esn_group x4
