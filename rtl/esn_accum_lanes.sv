@@ -6,6 +6,8 @@ module esn_accum_lanes
   import esn_pkg::*;
 #(
     parameter  int unsigned WeightSets       = 3,
+    parameter  int unsigned Streams          = NumStreams,
+    parameter  int unsigned Contexts         = NumContexts,
     localparam int unsigned RowWidth         = $clog2(PsumSubBankRows),
     localparam int unsigned WeightIndexWidth = $clog2(WeightSets)
 ) (
@@ -16,12 +18,12 @@ module esn_accum_lanes
     input accum_bundle_t issue_lanes_bundle_i,
     input logic [PsumSubBanks-1:0] issue_lanes_way_valid_i,
     input logic [PsumSubBanks-1:0][RowWidth-1:0] issue_lanes_way_row_i,
-    input col_vec_t [PsumSubBanks-1:0] issue_lanes_way_cols_i,
+    input logic [PsumSubBanks-1:0][Streams-1:0] issue_lanes_way_cols_i,
     input logic [WeightIndexWidth-1:0] issue_lanes_weight_index_i,
     input lane_mask_t [PsumSubBanks-1:0] lane_read_data_i,
     // Weight set read by the adder trees, and its release
     output logic [WeightIndexWidth-1:0] lanes_issue_weight_index_o,
-    input logic [NumStreams-1:0][NumLanes-1:0][WeightWidth-1:0] issue_lanes_weights_i,
+    input logic [Streams-1:0][NumLanes-1:0][WeightWidth-1:0] issue_lanes_weights_i,
     output logic lanes_issue_weight_free_o,
     // Commit reads
     input logic group_accum_commit_valid_i,
@@ -35,8 +37,8 @@ module esn_accum_lanes
 );
 
   localparam int unsigned SubBankWidth = $clog2(PsumSubBanks);
-  localparam int unsigned ColIndexWidth = $clog2(NumStreams);
-  localparam int unsigned ColCountWidth = $clog2(NumStreams + 1);
+  localparam int unsigned ColIndexWidth = $clog2(Streams);
+  localparam int unsigned ColCountWidth = $clog2(Streams + 1);
   localparam int unsigned WeightSumWidth = WeightWidth + $clog2(MaxBundleCols);
 
   typedef logic [RowWidth-1:0] row_t;
@@ -48,12 +50,12 @@ module esn_accum_lanes
   typedef logic [NumLanes-1:0][PsumWidth-1:0] psum_row_t;
 
   // Position of the n-th set column, n below MaxBundleCols
-  function automatic col_index_t nth_col(col_vec_t cols, col_count_t n);
+  function automatic col_index_t nth_col(logic [Streams-1:0] cols, col_count_t n);
     col_index_t result;
     col_count_t count;
     result = '0;
     count  = '0;
-    for (int col = 0; col < NumStreams; col++) begin
+    for (int col = 0; col < Streams; col++) begin
       if (cols[col]) begin
         if (count == n) begin
           result = col_index_t'(col);
@@ -69,7 +71,7 @@ module esn_accum_lanes
   weight_index_t                                   s1_weight_index_q;
   logic          [ PsumSubBanks-1:0]               s1_way_valid_q;
   row_t          [ PsumSubBanks-1:0]               s1_way_row_q;
-  col_vec_t      [ PsumSubBanks-1:0]               s1_way_cols_q;
+  logic          [ PsumSubBanks-1:0][ Streams-1:0] s1_way_cols_q;
   lane_mask_t    [ PsumSubBanks-1:0]               s1_lanes;
   lane_mask_t    [ PsumSubBanks-1:0]               psum_read_enable;
   logic          [MaxBundleCols-1:0]               s1_slot_valid;
@@ -358,7 +360,9 @@ module esn_accum_lanes
   end
 
   // Psum banks
-  esn_psum_bank u_psum_bank (
+  esn_psum_bank #(
+      .Contexts(Contexts)
+  ) u_psum_bank (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .clear_i             (clear_i),

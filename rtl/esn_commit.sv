@@ -5,12 +5,13 @@
 module esn_commit
   import esn_pkg::*;
 #(
-    parameter int unsigned GroupIndex = 0
+    parameter int unsigned GroupIndex = 0,
+    parameter int unsigned Contexts   = NumContexts
 ) (
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
     input  logic                                                         core_all_clear_i,
-    input  ctx_job_t     [ NumContexts-1:0]                              sched_all_ctx_i,
+    input  ctx_job_t     [    Contexts-1:0]                              sched_all_ctx_i,
     // Tile masks
     input  logic                                                         mbuf_group_entry_valid_i,
     input  mask_entry_t                                                  mbuf_group_entry_i,

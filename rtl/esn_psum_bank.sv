@@ -5,6 +5,7 @@
 module esn_psum_bank
   import esn_pkg::*;
 #(
+    parameter int unsigned Contexts = NumContexts,
     localparam int unsigned RowWidth = $clog2(PsumSubBankRows),
     localparam int unsigned RowDataWidth = NumLanes * PsumWidth
 ) (
@@ -86,18 +87,18 @@ module esn_psum_bank
   end
 
   // Port steering and RAMs
-  lane_mask_t [NumContexts-1:0][PsumSubBanks-1:0]                   ram_read_enable;
-  row_t       [NumContexts-1:0][PsumSubBanks-1:0]                   ram_read_row;
-  logic       [NumContexts-1:0][PsumSubBanks-1:0][RowDataWidth-1:0] ram_read_data;
-  lane_mask_t [NumContexts-1:0][PsumSubBanks-1:0]                   ram_write_enable;
-  row_t       [NumContexts-1:0][PsumSubBanks-1:0]                   ram_write_row;
-  logic       [NumContexts-1:0][PsumSubBanks-1:0][RowDataWidth-1:0] ram_write_data;
+  lane_mask_t [Contexts-1:0][PsumSubBanks-1:0]                   ram_read_enable;
+  row_t       [Contexts-1:0][PsumSubBanks-1:0]                   ram_read_row;
+  logic       [Contexts-1:0][PsumSubBanks-1:0][RowDataWidth-1:0] ram_read_data;
+  lane_mask_t [Contexts-1:0][PsumSubBanks-1:0]                   ram_write_enable;
+  row_t       [Contexts-1:0][PsumSubBanks-1:0]                   ram_write_row;
+  logic       [Contexts-1:0][PsumSubBanks-1:0][RowDataWidth-1:0] ram_write_data;
 
   always_comb begin
     lane_mask_t accum_enable;
     lane_mask_t commit_enable;
 
-    for (int bank = 0; bank < NumContexts; bank++) begin
+    for (int bank = 0; bank < Contexts; bank++) begin
       for (int sub_bank = 0; sub_bank < PsumSubBanks; sub_bank++) begin
         // Read port
         accum_enable = accum_read_ctx_i == ctx_slot_t'(bank) ? accum_read_enable_i[sub_bank] : '0;
@@ -132,7 +133,7 @@ module esn_psum_bank
     end
   end
 
-  for (genvar bank = 0; bank < NumContexts; bank++) begin : gen_bank
+  for (genvar bank = 0; bank < Contexts; bank++) begin : gen_bank
     for (genvar sub_bank = 0; sub_bank < PsumSubBanks; sub_bank++) begin : gen_sub_bank
       esn_ram_1r1w #(
           .Depth (PsumSubBankRows),

@@ -4,7 +4,9 @@
 // it. Tile busy and idle are read straight from the slot table.
 module esn_sched
   import esn_pkg::*;
-(
+#(
+    parameter int unsigned Contexts = NumContexts
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         core_all_clear_i,
@@ -15,8 +17,8 @@ module esn_sched
     output logic      [NumTileSlots-1:0] sched_seq_tile_busy_o,
     output logic                         sched_seq_idle_o,
     // Context table, indexed by slot
-    output logic      [ NumContexts-1:0] sched_all_ctx_valid_o,
-    output ctx_job_t  [ NumContexts-1:0] sched_all_ctx_o,
+    output logic      [    Contexts-1:0] sched_all_ctx_valid_o,
+    output ctx_job_t  [    Contexts-1:0] sched_all_ctx_o,
     // SPU completion and sweep
     input  logic      [     NumSpus-1:0] spu_sched_done_valid_i,
     input  ctx_slot_t [     NumSpus-1:0] spu_sched_done_slot_i,
@@ -28,17 +30,22 @@ module esn_sched
 );
 
   ctx_slot_t alloc_slot_q;
-  logic [NumContexts-1:0] ctx_valid_q;
-  ctx_job_t [NumContexts-1:0] ctx_q;
-  logic [NumContexts-1:0][NumSpus-1:0] spu_done_q;
-  logic [NumContexts-1:0][NumGroups-1:0] group_committed_q;
+  logic [Contexts-1:0] ctx_valid_q;
+  ctx_job_t [Contexts-1:0] ctx_q;
+  logic [Contexts-1:0][NumSpus-1:0] spu_done_q;
+  logic [Contexts-1:0][NumGroups-1:0] group_committed_q;
   ctx_slot_t [NumGroups-1:0] commit_slot_q;
 
   logic alloc_fire;
-  logic [NumContexts-1:0][NumGroups-1:0] group_commit_now;
-  logic [NumContexts-1:0][NumGroups-1:0] group_committed_d;
-  logic [NumContexts-1:0] ctx_free_now;
+  logic [Contexts-1:0][NumGroups-1:0] group_commit_now;
+  logic [Contexts-1:0][NumGroups-1:0] group_committed_d;
+  logic [Contexts-1:0] ctx_free_now;
   logic [NumGroups-1:0] group_step;
+
+  // Slots wrap at Contexts, which need not fill the slot field
+  function automatic ctx_slot_t next_slot(ctx_slot_t slot);
+    return slot == ctx_slot_t'(Contexts - 1) ? '0 : slot + 1'b1;
+  endfunction
 
   // Allocation
   assign sched_seq_alloc_ready_o = !ctx_valid_q[alloc_slot_q] && (spu_sched_sweep_busy_i == '0);
@@ -51,7 +58,7 @@ module esn_sched
     end else if (core_all_clear_i) begin
       alloc_slot_q <= '0;
     end else if (alloc_fire) begin
-      alloc_slot_q <= alloc_slot_q + 1'b1;
+      alloc_slot_q <= next_slot(alloc_slot_q);
     end
   end
 
@@ -80,13 +87,13 @@ module esn_sched
       end else if (core_all_clear_i) begin
         commit_slot_q[g] <= '0;
       end else if (group_step[g]) begin
-        commit_slot_q[g] <= slot + 1'b1;
+        commit_slot_q[g] <= next_slot(slot);
       end
     end
   end
 
   always_comb begin
-    for (int s = 0; s < NumContexts; s++) begin
+    for (int s = 0; s < Contexts; s++) begin
       for (int g = 0; g < NumGroups; g++) begin
         group_commit_now[s][g] = group_step[g] && (commit_slot_q[g] == ctx_slot_t'(s));
       end
@@ -96,7 +103,7 @@ module esn_sched
   end
 
   // Slot table
-  for (genvar s = 0; s < NumContexts; s++) begin : gen_slot
+  for (genvar s = 0; s < Contexts; s++) begin : gen_slot
     logic alloc_here;
     assign alloc_here = alloc_fire && (alloc_slot_q == ctx_slot_t'(s));
 
@@ -148,7 +155,7 @@ module esn_sched
   // Status
   always_comb begin
     sched_seq_tile_busy_o = '0;
-    for (int s = 0; s < NumContexts; s++) begin
+    for (int s = 0; s < Contexts; s++) begin
       if (ctx_valid_q[s]) begin
         sched_seq_tile_busy_o[ctx_q[s].tile_slot] = 1'b1;
       end
