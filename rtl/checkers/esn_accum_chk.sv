@@ -36,7 +36,18 @@ module esn_accum_chk
     input logic          [PsumSubBanks-1:0][RowWidth-1:0] s4_way_row,
     input lane_mask_t    [PsumSubBanks-1:0]               psum_write_enable,
     input logic          [  StageCount-1:0]               stage_valid,
-    input ctx_slot_t     [  StageCount-1:0]               stage_ctx_slot
+    input ctx_slot_t     [  StageCount-1:0]               stage_ctx_slot,
+    input accum_bundle_t                                  issue_bundle,
+    input logic          [PsumSubBanks-1:0]               issue_way_valid,
+    input col_vec_t      [PsumSubBanks-1:0]               issue_way_cols,
+    input logic          [             1:0]               issue_weight_index,
+    input logic          [             1:0]               lanes_weight_index,
+    input logic                                           lanes_weight_free,
+    input lane_mask_t    [PsumSubBanks-1:0]               lane_read_data,
+    input ordinal_t                                       commit_ordinal,
+    input lane_mask_t                                     commit_lanes,
+    input logic                                           done_valid,
+    input ctx_slot_t                                      done_slot
 );
 
   // Shadow of the lane-mask store
@@ -149,5 +160,153 @@ module esn_accum_chk
       $stable(
       fetch_accum_weights_i
   ));
+
+  // What the lanes proof assumes of the issue stage and the scheduler
+
+  // Bundle shape
+  logic [$clog2(PsumSubBanks*NumStreams+1)-1:0] bundle_cols;
+
+  always_comb begin
+    bundle_cols = '0;
+    for (int way = 0; way < PsumSubBanks; way++) begin
+      if (issue_way_valid[way]) begin
+        bundle_cols += ($bits(bundle_cols))'($countones(issue_way_cols[way]));
+      end
+    end
+  end
+
+  bundle_cols_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_bundle.valid |-> bundle_cols <= ($bits(
+      bundle_cols
+  ))'(MaxBundleCols))
+  else $error("bundle with %0d columns", bundle_cols);
+
+  ways_need_bundle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_way_valid != '0 |-> issue_bundle.valid);
+
+  // Weight sets: a set is issued again only after the lanes have freed it
+  logic [3:0] set_closing_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_closing_q <= '0;
+    end else if (core_all_clear_i) begin
+      set_closing_q <= '0;
+    end else begin
+      if (lanes_weight_free) set_closing_q[lanes_weight_index] <= 1'b0;
+      if (issue_bundle.valid && issue_bundle.pair_end) set_closing_q[issue_weight_index] <= 1'b1;
+    end
+  end
+
+  weight_set_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_bundle.valid |-> issue_weight_index < 2'd3);
+
+  weight_set_not_reused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_bundle.valid |-> !set_closing_q[issue_weight_index])
+  else $error("weight set %0d issued before it was freed", issue_weight_index);
+
+  // Contexts: bundles until the context's end, commit reads only after its done, and bundles of
+  // the next allocation at least three cycles after the last commit read and eight after the
+  // last bundle
+  typedef enum logic [1:0] {
+    CtxAccumulate,
+    CtxWaitDone,
+    CtxCommit
+  } ctx_phase_e;
+
+  ctx_phase_e [NumContexts-1:0]      phase_q;
+  logic       [NumContexts-1:0][2:0] commit_recent_q;
+  logic       [NumContexts-1:0][7:0] bundle_recent_q;
+  logic       [NumContexts-1:0]      ctx_tile_q;
+  logic       [NumContexts-1:0]      ctx_fresh_q;
+  logic       [NumContexts-1:0]      commit_seen_q;
+  ordinal_t   [NumContexts-1:0]      last_commit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= {NumContexts{CtxAccumulate}};
+      commit_recent_q <= '0;
+      bundle_recent_q <= '0;
+      ctx_fresh_q <= '1;
+      commit_seen_q <= '0;
+    end else if (core_all_clear_i) begin
+      phase_q <= {NumContexts{CtxAccumulate}};
+      commit_recent_q <= '0;
+      bundle_recent_q <= '0;
+      ctx_fresh_q <= '1;
+      commit_seen_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        commit_recent_q[ctx] <= {
+          commit_recent_q[ctx][1:0],
+          group_accum_commit_valid_i && commit_ctx_slot == ctx_slot_t'(ctx)
+        };
+        bundle_recent_q[ctx] <= {
+          bundle_recent_q[ctx][6:0], issue_bundle.valid && issue_bundle.ctx_slot == ctx_slot_t'(ctx)
+        };
+        if (group_accum_commit_valid_i && commit_ctx_slot == ctx_slot_t'(ctx)) begin
+          commit_seen_q[ctx] <= 1'b1;
+          last_commit_q[ctx] <= commit_ordinal;
+        end
+        if (issue_bundle.valid && issue_bundle.ctx_slot == ctx_slot_t'(ctx)) begin
+          commit_seen_q[ctx] <= 1'b0;
+          ctx_fresh_q[ctx] <= 1'b0;
+          ctx_tile_q[ctx] <= issue_bundle.tile_slot;
+          phase_q[ctx] <= issue_bundle.pair_end && issue_bundle.ctx_end ? CtxWaitDone
+              : CtxAccumulate;
+        end else if (done_valid && done_slot == ctx_slot_t'(ctx)
+                     && phase_q[ctx] == CtxWaitDone) begin
+          phase_q[ctx] <= CtxCommit;
+          ctx_fresh_q[ctx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : gen_ctx_phase
+    logic bundle_here;
+    logic commit_here;
+
+    assign bundle_here = issue_bundle.valid && issue_bundle.ctx_slot == ctx_slot_t'(ctx);
+    assign commit_here = group_accum_commit_valid_i && commit_ctx_slot == ctx_slot_t'(ctx);
+
+    no_bundle_after_context_end :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bundle_here |-> phase_q[ctx] != CtxWaitDone)
+    else $error("bundle for context %0d after its last pair", ctx);
+
+    bundle_after_commit_reads :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bundle_here && phase_q[ctx] == CtxCommit
+        |-> commit_recent_q[ctx] == '0 && bundle_recent_q[ctx] == '0 && !commit_here)
+    else $error("context %0d allocated again too soon after its commit reads or bundles", ctx);
+
+    commit_ordinals_ascending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_here && commit_seen_q[ctx] |-> commit_ordinal > last_commit_q[ctx])
+    else $error("context %0d commit reads ordinal %0d again or out of order", ctx, commit_ordinal);
+
+
+    context_keeps_tile :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bundle_here && !ctx_fresh_q[ctx] |-> issue_bundle.tile_slot == ctx_tile_q[ctx])
+    else $error("context %0d changed tile slot within an allocation", ctx);
+  end
+
+  // Lane masks reach the lanes from the lane-mask store
+  for (genvar way = 0; way < PsumSubBanks; way++) begin : gen_mask_source
+    ordinal_t ordinal;
+    assign ordinal = {s1_way_row[way], 2'(way)};
+
+    lane_masks_from_store :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        s1_way_valid[way] && shadow_known_q[s1_tile_slot][ordinal]
+        |-> lane_read_data[way] == shadow_lanes_q[s1_tile_slot][ordinal])
+    else $error("lane mask %h for ordinal %0d", lane_read_data[way], ordinal);
+  end
 
 endmodule

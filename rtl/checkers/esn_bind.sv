@@ -97,7 +97,18 @@ module esn_bind;
         u_lanes.s2_bundle_q.ctx_slot,
         u_lanes.s1_bundle_q.ctx_slot,
         u_issue.queue_q[0].tag.ctx_slot
-      })
+      }),
+      .issue_bundle(issue_bundle),
+      .issue_way_valid(issue_way_valid),
+      .issue_way_cols(issue_way_cols),
+      .issue_weight_index(issue_weight_index),
+      .lanes_weight_index(lanes_weight_index),
+      .lanes_weight_free(lanes_weight_free),
+      .lane_read_data(lane_read_data),
+      .commit_ordinal(group_accum_commit_i.ordinal),
+      .commit_lanes(group_accum_commit_i.lanes),
+      .done_valid(accum_sched_done_valid_o),
+      .done_slot(accum_sched_done_slot_o)
   );
 
   bind esn_sched esn_sched_chk u_sched_chk (

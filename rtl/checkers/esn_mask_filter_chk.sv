@@ -119,4 +119,47 @@ module esn_mask_filter_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !filter_accum_valid_o || filter_accum_event_valid_o != '0 || filter_accum_pair_end_o);
 
+  // A slot's masks change only while the filter holds none of its events, as the mask filter
+  // proof assumes
+  logic [NumTileSlots-1:0]      pair_open_q;
+  logic [NumTileSlots-1:0][3:0] pair_ends_held_q;
+  logic                         in_fire;
+  logic                         out_fire;
+
+  assign in_fire  = im2col_filter_valid_i && filter_im2col_ready_o;
+  assign out_fire = filter_accum_valid_o && accum_filter_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_open_q      <= '0;
+      pair_ends_held_q <= '0;
+    end else if (core_all_clear_i) begin
+      pair_open_q      <= '0;
+      pair_ends_held_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NumTileSlots; slot++) begin
+        logic [3:0] held;
+        held = pair_ends_held_q[slot];
+        if (in_fire && im2col_filter_tag_i.tile_slot == 1'(slot)) begin
+          pair_open_q[slot] <= !im2col_filter_pair_end_i;
+          if (im2col_filter_pair_end_i) held = held + 4'd1;
+        end
+        if (out_fire && filter_accum_pair_end_o && filter_accum_tag_o.tile_slot == 1'(slot)) begin
+          held = held - 4'd1;
+        end
+        pair_ends_held_q[slot] <= held;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NumTileSlots; slot++) begin : gen_slot_quiet
+    tile_load_while_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (mbuf_filter_tile_start_i && mbuf_filter_tile_slot_i == 1'(slot))
+        || (mbuf_filter_entry_valid_i && entry_tile_slot == 1'(slot))
+        |-> !pair_open_q[slot] && pair_ends_held_q[slot] == '0
+        && !(im2col_filter_valid_i && im2col_filter_tag_i.tile_slot == 1'(slot)))
+    else $error("masks of tile slot %0d change while its events are in the filter", slot);
+  end
+
 endmodule

@@ -142,4 +142,26 @@ module esn_seq_chk
     regs_seq_start_i && !seq_regs_busy_o |=> seq_regs_busy_o)
   else $error("START not taken");
 
+  // A tile's contexts are allocated in timestep order, so the per-group commit order, which the
+  // commit order proof shows to be the allocation order, is the timestep order of every neuron
+  logic [NumTileSlots-1:0][TimestepWidth-1:0] last_timestep_q;
+
+  always_ff @(posedge clk_i) begin
+    if (seq_sched_alloc_valid_o && sched_seq_alloc_ready_i) begin
+      last_timestep_q[seq_sched_alloc_job_o.tile_slot] <= seq_sched_alloc_job_o.timestep;
+    end
+  end
+
+  timesteps_allocated_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_sched_alloc_valid_o && sched_seq_alloc_ready_i && !seq_sched_alloc_job_o.first_timestep
+    |-> seq_sched_alloc_job_o.timestep
+        == last_timestep_q[seq_sched_alloc_job_o.tile_slot] + TimestepWidth'(1))
+  else
+    $error(
+        "timestep %0d allocated after timestep %0d of its tile",
+        seq_sched_alloc_job_o.timestep,
+        last_timestep_q[seq_sched_alloc_job_o.tile_slot]
+    );
+
 endmodule
