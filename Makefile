@@ -35,7 +35,7 @@ UNIT_LOGS := $(BUILD)/unit/logs
 # Parts of the test target, the longest first; an included test list adds its own
 TEST_PARTS := test-top model-check unit
 
-.PHONY: all lint elab test unit mutants mutants-ci synth clean
+.PHONY: all lint elab test unit mutants mutants-ci formal synth clean
 
 # Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
@@ -102,6 +102,12 @@ test:
 mutants mutants-ci:
 	+$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/$@ --jobs $(JOBS) \
 	  $(if $(filter mutants-ci,$@),--ci) $(if $(MUTANTS),--only $(MUTANTS))
+
+# Proofs: every task of every dv/formal/<harness>/<harness>.sby, each under its own sby timeout
+# (FORMAL=launch,accum_lanes_sums picks harnesses or tasks). A task passes only when it is
+# proved; a timeout, an undecided result or a counterexample fails the target.
+formal:
+	$(PYTHON) dv/formal/formal.py --build $(BUILD)/formal --jobs $(JOBS) $(if $(FORMAL),--only $(FORMAL))
 
 # ASAP7 synthesis and slow-corner timing through the OpenROAD flow in $(FLOW_HOME).
 # The flow runs serially (-j1) because its rule for the Yosys netlist and SDC names two
