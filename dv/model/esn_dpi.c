@@ -22,6 +22,8 @@ int esn_scenario_check_partial(unsigned int layers_done);
 int esn_scenario_rebase(void);
 unsigned int esn_reset_reg(unsigned int offset, int *mapped);
 int esn_read_check(unsigned int addr, unsigned int beats);
+int esn_first_input_read(unsigned int addr, unsigned int beats);
+int esn_area_at(unsigned int addr, int *kind, int *layer);
 
 #ifdef __cplusplus
 }
@@ -38,6 +40,9 @@ static struct {
   esn_model_result result;
   esn_fault fault;
   int model_status;
+  int next_descriptor;
+  int next_data;
+  uint64_t input_layers_read;
 } bench;
 
 static esn_image *live_image(void) {
@@ -145,6 +150,39 @@ static int resolve_fault(const esn_fault_request *request) {
   return 0;
 }
 
+static void read_descriptor(const esn_image *image, uint32_t addr, esn_descriptor *desc) {
+  uint32_t words[ESN_DESC_WORDS];
+  for (uint32_t word = 0; word < ESN_DESC_WORDS; word++) words[word] = esn_image_read32(image, addr + 4u * word);
+  esn_descriptor_unpack(words, desc);
+}
+
+/* A chain that stops may have read the descriptor of the layer after the stopped one, and that
+   layer's tables, masks and weights when its descriptor passes its checks. A descriptor failure
+   or the end of the chain reaches no further. */
+static void find_next_layer_reach(void) {
+  const esn_model_result *result = &bench.result;
+  uint32_t code = result->err_code;
+  bench.next_descriptor = bench.next_data = 0;
+  bench.input_layers_read = 0;
+  if (result->stopped_layer < 0 || (code >= ESN_ERR_DESC_RANGE && code <= ESN_ERR_DESC_ALIGN)) return;
+  if (bench.fault.active && !bench.fault.is_write) {
+    const esn_area *faulted = esn_area_find(&bench.scenario.areas, bench.fault.addr);
+    if (faulted && faulted->kind == ESN_AREA_DESCRIPTOR && faulted->layer == result->stopped_layer) return;
+  }
+
+  esn_descriptor desc;
+  uint32_t addr = bench.scenario.chain_base & ~(BEAT_BYTES - 1u);
+  for (int layer = 0; layer <= result->stopped_layer; layer++) {
+    read_descriptor(bench.snapshot, addr, &desc);
+    addr = desc.next;
+  }
+  if (desc.last) return;
+  esn_descriptor next;
+  read_descriptor(bench.snapshot, desc.next, &next);
+  bench.next_descriptor = 1;
+  bench.next_data = esn_descriptor_check(&next) == ESN_ERR_NONE;
+}
+
 static int run_expectation(void) {
   esn_model_result_free(&bench.result);
   esn_image_free(bench.expected);
@@ -152,6 +190,7 @@ static int run_expectation(void) {
   esn_model_options options = {&bench.fault, NULL, NULL, 0};
   bench.model_status = esn_model_run(bench.expected, bench.scenario.chain_base, &options, &bench.result);
   if (bench.model_status) printf("esn_scenario: the chain does not end within the layer limit\n");
+  else find_next_layer_reach();
   return bench.model_status;
 }
 
@@ -281,9 +320,11 @@ int esn_scenario_rebase(void) {
   return run_expectation();
 }
 
-/* Reads that the chain rules out: data of a layer after the one where the chain ends or stops,
-   and any data of a layer whose descriptor fails its checks. A layer reads its own input,
-   weights, masks and tables, and the output regions of the layer before it. */
+/* Reads that the chain rules out. A layer reads its descriptor, input, weights, masks and tables,
+   and the output regions of the layer before it are its input. Nothing is read beyond the layer
+   where the chain ends or stops, except the next layer's descriptor, tables, masks and weights
+   after a stop (find_next_layer_reach). A layer whose descriptor fails is read no further than
+   its descriptor. */
 int esn_read_check(unsigned int addr, unsigned int beats) {
   static uint32_t reported = 0;
   if (!bench.expected || bench.model_status) return 0;
@@ -297,6 +338,7 @@ int esn_read_check(unsigned int addr, unsigned int beats) {
     if (!area) continue;
     int reader;
     switch (area->kind) {
+      case ESN_AREA_DESCRIPTOR:
       case ESN_AREA_INPUT:
       case ESN_AREA_WEIGHT:
       case ESN_AREA_MASK:
@@ -304,17 +346,48 @@ int esn_read_check(unsigned int addr, unsigned int beats) {
       case ESN_AREA_OUTPUT: reader = area->layer + 1; break;
       default: continue;
     }
-    if (reader < last || (reader == last && !descriptor_failed)) continue;
+    int descriptor = area->kind == ESN_AREA_DESCRIPTOR;
+    int input = area->kind == ESN_AREA_INPUT || area->kind == ESN_AREA_OUTPUT;
+    int allowed;
+    if (reader < last) allowed = 1;
+    else if (reader == last) allowed = descriptor || !descriptor_failed;
+    else if (reader == last + 1) allowed = descriptor ? bench.next_descriptor : !input && bench.next_data;
+    else allowed = 0;
+    if (allowed) continue;
     if (!bad && reported < REPORT_LIMIT) {
-      printf("esn_read_check: beat 0x%08x is data of layer %d (%s area of layer %d), the chain ends "
+      printf("esn_read_check: beat 0x%08x is %s data of layer %d (%s area of layer %d), the chain ends "
              "at layer %d with code %u\n",
-             beat_addr, reader, area->kind == ESN_AREA_OUTPUT ? "output" : "input, weight or mask",
-             area->layer, last, code);
+             beat_addr, input ? "input" : "other", reader, descriptor ? "descriptor" : input ? "output or input"
+             : "weight, mask or table", area->layer, last, code);
       reported++;
     }
     bad++;
   }
   return bad;
+}
+
+/* 1 for the first read of a layer's input that is the previous layer's output, which must wait
+   for every write response of that layer */
+int esn_first_input_read(unsigned int addr, unsigned int beats) {
+  if (!bench.expected) return 0;
+  for (uint32_t beat = 0; beat < beats; beat++) {
+    const esn_area *area = esn_area_find(&bench.scenario.areas, (addr & ~15u) + BEAT_BYTES * beat);
+    if (!area || area->kind != ESN_AREA_OUTPUT || area->layer < 0 || area->layer >= 63) continue;
+    uint64_t layer_bit = 1ull << area->layer;
+    if (bench.input_layers_read & layer_bit) continue;
+    bench.input_layers_read |= layer_bit;
+    return 1;
+  }
+  return 0;
+}
+
+/* Kind and layer of the area that holds a byte, 0 outside every area */
+int esn_area_at(unsigned int addr, int *kind, int *layer) {
+  const esn_area *area = esn_area_find(&bench.scenario.areas, addr);
+  if (!area) return 0;
+  *kind = area->kind;
+  *layer = area->layer;
+  return 1;
 }
 
 /* Register map of esn_mem and the value of each register after reset */

@@ -646,7 +646,7 @@ static void test_dpi(void) {
   for (size_t index = 0; index < areas->count; index++) {
     const esn_area *area = &areas->items[index];
     int expected = -1;
-    if (area->kind == ESN_AREA_DESCRIPTOR) expected = 0;
+    if (area->kind == ESN_AREA_DESCRIPTOR) expected = area->layer >= 2;
     if (area->kind == ESN_AREA_WEIGHT || area->kind == ESN_AREA_MASK) expected = area->layer >= 1;
     if (area->kind == ESN_AREA_OUTPUT) expected = 1;
     if (area->kind == ESN_AREA_INPUT) expected = 0;
@@ -656,6 +656,27 @@ static void test_dpi(void) {
           area->layer, expected ? "is ruled out" : "is allowed");
   }
   CHECK(seen > 6, "areas of every kind are found");
+
+  /* A stop on layer 1 of 4 allows layer 2's descriptor, tables, masks and weights, but not its
+     input, and nothing of layer 2 but its descriptor when that descriptor fails */
+  for (int failing = 0; failing < 2; failing++) {
+    CHECK(esn_scenario_build(failing ? "@masktable=decrease:1 @desc=cout:2 h=8 w=8; cout=8; cout=16; cout=8"
+                                     : "@masktable=decrease:1 h=8 w=8; cout=8; cout=16; cout=8",
+                             5) == 0,
+          "table error builds");
+    for (size_t index = 0; index < areas->count; index++) {
+      const esn_area *area = &areas->items[index];
+      int expected = -1;
+      if (area->kind == ESN_AREA_DESCRIPTOR) expected = area->layer >= 3;
+      if (area->kind == ESN_AREA_WEIGHT || area->kind == ESN_AREA_MASK || area->kind == ESN_AREA_ROWPTR)
+        expected = area->layer >= 3 || (area->layer == 2 && failing);
+      if (area->kind == ESN_AREA_OUTPUT) expected = area->layer >= 1;
+      if (expected < 0) continue;
+      CHECK((esn_read_check(area->base, 1) != 0) == expected, "after a table error on layer 1%s: read of area kind %d of layer %d %s",
+            failing ? " and a bad descriptor on layer 2" : "", area->kind, area->layer,
+            expected ? "is ruled out" : "is allowed");
+    }
+  }
   CHECK(esn_scenario_build("h=8 w=8; cout=8", 3) == 0, "clean chain builds");
   for (size_t index = 0; index < areas->count; index++) {
     const esn_area *area = &areas->items[index];

@@ -25,6 +25,11 @@
      edge         probability that a channel row holds one spike on its last column (0)
      slack        probability of a gap before a packet and spare beats after it (0)
      layout       order of output regions, ob (ob adjacent) or t (t adjacent) (from the seed)
+     rowentries   exactly this many mask entries in every output row of every block (0: by retain)
+     present      channels of a block forced present in every weight block, bit c for channel c,
+                  at most two per group of four (0)
+     fill         channel of every input block that spikes in every row (none)
+     lone=C:R     channel C of every input block spikes only in row R (none)
 
    Layer n+1 reads the output regions of layer n, so its h, w, cin and wi follow from layer n
    and t may only shrink. Giving a different value is an error. Spike keys act on layer 0 only.
@@ -111,6 +116,11 @@ typedef struct {
   int weight_min, weight_max;
   int junk_lanes;
   int layout;
+  uint32_t row_entries;
+  uint32_t present;
+  int fill_channel;
+  int lone_channel;
+  uint32_t lone_row;
   unsigned given;
 } layer_spec;
 
@@ -154,6 +164,8 @@ static void layer_defaults(layer_spec *layer) {
   layer->weight_min = -64;
   layer->weight_max = 64;
   layer->layout = -1;
+  layer->fill_channel = -1;
+  layer->lone_channel = -1;
 }
 
 static int parse_number(const char *text, long *value) {
@@ -193,7 +205,8 @@ static int parse_layer_key(layer_spec *layer, const char *key, const char *value
                  {"wi", &layer->in_code_width, GIVEN_WI}, {"wo", &layer->out_code_width, 0},
                  {"leak", &layer->leak, 0},               {"thr", &layer->threshold, 0},
                  {"mem", &layer->write_membranes, 0},     {"cls", &layer->classifier, 0},
-                 {"pruned", &layer->pruned_blocks, 0}};
+                 {"pruned", &layer->pruned_blocks, 0},    {"rowentries", &layer->row_entries, 0},
+                 {"present", &layer->present, 0}};
   struct {
     const char *name;
     double *field;
@@ -212,6 +225,19 @@ static int parse_layer_key(layer_spec *layer, const char *key, const char *value
     if (!strcmp(key, probabilities[index].name)) return parse_probability(value, probabilities[index].field);
 
   long number;
+  if (!strcmp(key, "fill")) {
+    if (parse_number(value, &number) || number < 0 || number >= (long)LANES) return -1;
+    layer->fill_channel = (int)number;
+    return 0;
+  }
+  if (!strcmp(key, "lone")) {
+    unsigned channel, row;
+    char tail;
+    if (sscanf(value, "%u:%u%c", &channel, &row, &tail) != 2 || channel >= LANES || row >= 128u) return -1;
+    layer->lone_channel = (int)channel;
+    layer->lone_row = row;
+    return 0;
+  }
   if (!strcmp(key, "reset")) {
     if (!strcmp(value, "zero")) layer->reset_subtract = 0;
     else if (!strcmp(value, "sub")) layer->reset_subtract = 1;
@@ -371,6 +397,13 @@ static int parse_spec(const char *text, scenario_spec *spec) {
   return status;
 }
 
+/* At most two forced channels in each group of four */
+static int present_fits(uint32_t present) {
+  for (uint32_t group = 0; group < 4u; group++)
+    if (__builtin_popcount((present >> (4u * group)) & 0xFu) > 2) return 0;
+  return 1;
+}
+
 /* Derive each input from the previous output and reject what cannot chain */
 static int settle_layers(scenario_spec *spec) {
   for (uint32_t index = 0; index < spec->layer_count; index++) {
@@ -403,7 +436,8 @@ static int settle_layers(scenario_spec *spec) {
         layer->timesteps > 32 || layer->in_code_width < 3 || layer->in_code_width > 8 ||
         layer->out_code_width < 3 || layer->out_code_width > 8 || layer->leak > 255 ||
         layer->threshold < 1 || layer->threshold > 32767 || layer->reset_subtract > 1 ||
-        layer->write_membranes > 1 || layer->classifier > 1 || layer->weight_min > layer->weight_max) {
+        layer->write_membranes > 1 || layer->classifier > 1 || layer->weight_min > layer->weight_max ||
+        layer->present > 0xFFFFu || !present_fits(layer->present)) {
       printf("esn_scenario: layer %u is outside the legal ranges\n", index);
       return -1;
     }
@@ -552,7 +586,13 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
 
         for (uint32_t channel = 0; channel < LANES; channel++) {
           uint32_t spikes = 0;
-          if (channel < live && rng_chance(&build->random, layer->edge))
+          if (channel < live && (int)channel == layer->lone_channel) {
+            if (row == layer->lone_row) columns[spikes++] = rng_below(&build->random, layer->width);
+          } else if (channel < live && (int)channel == layer->fill_channel) {
+            for (uint32_t column = 0; column < layer->width; column++)
+              if (rng_chance(&build->random, 0.5)) columns[spikes++] = column;
+            if (!spikes) columns[spikes++] = rng_below(&build->random, layer->width);
+          } else if (channel < live && rng_chance(&build->random, layer->edge))
             columns[spikes++] = layer->width - 1u;
           else if (channel < live)
             for (uint32_t column = 0; column < layer->width; column++)
@@ -638,7 +678,26 @@ static void write_weights(builder *build, const layer_spec *layer, uint32_t base
       int valid1 = rng_chance(&build->random, layer->weight_density);
       uint32_t first = rng_below(&build->random, 4);
       uint32_t second = rng_below(&build->random, 3);
-      if (valid0 && valid1) {
+      uint32_t forced = (layer->present >> (4u * group)) & 0xFu;
+      if (forced) {
+        /* Forced channels take slot 0 and, for a second one, slot 1, in index order */
+        uint32_t low = (uint32_t)__builtin_ctz(forced);
+        uint32_t high = forced & (forced - 1u) ? 31u - (uint32_t)__builtin_clz(forced) : low;
+        valid0 = 1;
+        first = low;
+        if (high != low) {
+          valid1 = 1;
+          second = high;
+        } else {
+          second = rng_below(&build->random, 3);
+          if (second >= first) second++;
+        }
+        if (valid1 && second < first) {
+          uint32_t swap = first;
+          first = second;
+          second = swap;
+        }
+      } else if (valid0 && valid1) {
         if (second >= first) second++;
         if (second < first) {
           uint32_t swap = first;
@@ -682,11 +741,24 @@ static void make_masks(builder *build, const layer_spec *layer, mask_stream *str
     stream->total = 0;
     for (uint32_t row = 0; row < out_height; row++) {
       stream->rowptr[row] = stream->total;
+      uint64_t chosen[2] = {0, 0};
+      if (layer->row_entries) {
+        uint32_t wanted = layer->row_entries < out_width ? layer->row_entries : out_width;
+        for (uint32_t picked = 0; picked < wanted;) {
+          uint32_t column = rng_below(&build->random, out_width);
+          if ((chosen[column >> 6] >> (column & 63u)) & 1u) continue;
+          chosen[column >> 6] |= 1ull << (column & 63u);
+          picked++;
+        }
+      }
       for (uint32_t column = 0; column < out_width; column++) {
-        if (pruned || !rng_chance(&build->random, layer->position_retain)) continue;
+        int wanted = (chosen[column >> 6] >> (column & 63u)) & 1u;
+        if (pruned || (layer->row_entries ? !wanted : !rng_chance(&build->random, layer->position_retain)))
+          continue;
         uint32_t lanes = 0;
         for (uint32_t lane = 0; lane < LANES; lane++)
           if (((valid >> lane) & 1u) && rng_chance(&build->random, layer->retain)) lanes |= 1u << lane;
+        if (!lanes && wanted) lanes = 1u << rng_below(&build->random, live < LANES ? live : LANES);
         if (!lanes) continue;
         if (layer->junk_lanes) lanes |= (uint32_t)rng_next(&build->random) & ~valid & 0xFFFFu;
         stream->entries[stream->total++] = column | row << 7 | lanes << 16;

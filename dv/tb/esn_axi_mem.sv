@@ -100,6 +100,12 @@ module esn_axi_mem #(
         && write_beats_pending.size() == 0 && response_queue.size() == 0 && !s_axi_bvalid_o;
   endfunction
 
+  // Every write burst has had its response
+  function automatic bit writes_idle();
+    return write_queue.size() == 0 && write_beats_pending.size() == 0 && response_queue.size() == 0
+        && !s_axi_bvalid_o;
+  endfunction
+
   function automatic void clear_errors();
     error_seen = 1'b0;
     error_is_write = 1'b0;

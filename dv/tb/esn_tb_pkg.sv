@@ -51,6 +51,7 @@ package esn_tb_pkg;
   localparam int unsigned RegLastMapped = 32'h07C;
   localparam int unsigned RegBinnerFirst = 32'h100;
   localparam int unsigned RegBinnerLast = 32'h13C;
+  localparam int unsigned RegSensorLast = 32'h17C;
 
   localparam logic [31:0] IdValue = 32'h45534E01;
   localparam int unsigned SpuCount = 8;

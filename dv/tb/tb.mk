@@ -32,11 +32,12 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_reset_points_streamed top_err_read top_err_write top_err_streamed top_err_desc \
   top_err_shape top_err_malformed top_err_masktable perf_target perf_skew top_ext_chains \
   top_pruned_blocks top_err_streamed_decerr top_abort_streamed_write top_review_r2 top_review_r3 \
-  top_maps_1x1
+  top_maps_1x1 top_layer_change top_next_desc top_next_read_err top_next_masktable \
+  top_abort_next top_first_tile top_decoder_queue
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
-  top_matrix_k3_bp
+  top_matrix_k3_bp top_ring_private
 
 # Known failures, one reason each:
 #   perf_target           the target layer reaches 0.319 of the 512-add peak, 0.35 is required
@@ -204,6 +205,36 @@ TB_ARGS_top_streamed_batch := +verilator+seed+81 +test=chain +seed=81 +timeout=4
   +spec="h=16 w=16 cin=512 cout=16 k=3 s=1 p=1 t=4 wi=4 density=0.5"
 TB_ARGS_top_err_masktable := +verilator+seed+55 +test=chain +seed=55 \
   +spec="@masktable=decrease h=8 w=8 | @masktable=rowfull:1 h=8 w=8; h=8 w=8"
+
+# Chains of two layers where the second one's descriptor, tables, masks and weights can be read
+# while the first drains. The visible outcome is that of the chain run layer by layer.
+TB_ARGS_top_layer_change := +verilator+seed+101 +test=chain +seed=101 +spec="h=16 w=16 cin=16 \
+  cout=32 k=3 t=2 wi=5 wo=7 leak=200 thr=40; cout=16 k=3 wo=3 leak=90 thr=100 reset=zero \
+  | h=12 w=20 cin=32 cout=16 k=5 t=3 wi=8 wo=4 leak=0 thr=24 mem=0; cout=24 k=1 wo=8 leak=255 thr=300"
+# A failing descriptor on layer 1: layer 0 completes and is counted, then the chain stops
+TB_ARGS_top_next_desc := +verilator+seed+102 +test=chain +seed=102 +spec="@desc=thresh:1 h=16 w=16 \
+  cin=16 cout=32 t=2; cout=16 | @desc=cout:1 h=12 w=12 cin=32 cout=32; cout=16 | @desc=shape:1 \
+  h=12 w=12 cin=16 cout=16; cout=16 | @desc=align:1 h=16 w=16 cin=16 cout=48 t=2; cout=16"
+# Error responses on layer 1's row pointer table, masks and weights
+TB_ARGS_top_next_read_err := +verilator+seed+103 +test=chain +seed=103 +spec="@err=read:rowptr:2:1 \
+  h=16 w=16 cin=16 cout=32 t=2; cout=16 | @err=read:mask:1:1 @resp=decerr h=16 w=16 cin=16 cout=32; \
+  cout=16 | @err=read:weight:5:1 h=16 w=16 cin=16 cout=32 t=2; cout=32"
+TB_ARGS_top_next_masktable := +verilator+seed+104 +test=chain +seed=104 +spec="@masktable=decrease:1 \
+  h=16 w=16 cin=16 cout=32 t=2; cout=16 | @masktable=rowfull:1 h=12 w=12 cin=16 cout=16; cout=32"
+# ABORT shortly after the second layer's descriptor is read
+TB_ARGS_top_abort_next := +verilator+seed+105 +test=abort +seed=105 +abort_at=desc:1 +after_cycles=30 \
+  +spec="h=16 w=16 cin=16 cout=32 t=2; cout=16 k=3"
+# 25 mask entries in every output row, so that the first tile ends at 10 rows and 250 entries
+TB_ARGS_top_first_tile := +verilator+seed+106 +test=chain +seed=106 +spec="h=24 w=32 cin=16 cout=32 \
+  k=3 t=2 rowentries=25 | h=48 w=56 cin=16 cout=16 k=3 s=2 t=2 rowentries=25"
+# k = 1, 16 columns and a 32-row tile (8 entries a row): channel 0 spikes in every row, channel 5
+# of the same block only in row 31, both present in the weight block
+TB_ARGS_top_decoder_queue := +verilator+seed+107 +test=chain +seed=107 +spec="h=32 w=16 cin=16 \
+  cout=16 k=1 p=0 t=2 density=0 fill=0 lone=5:31 present=0x21 rowentries=8"
+# Dense 128-column windows with 8-bit codewords, about 1,040 beats each, so that the 2,560-beat
+# S-Buffer ring holds two and later items wait for space
+TB_ARGS_top_ring_private := +verilator+seed+108 +test=chain +seed=108 +spec="h=16 w=128 cin=16 \
+  cout=16 k=3 t=4 wi=8 density=0.5"
 
 # Design review cases as the review states them: skewed contexts at T = 8 with idle SPUs (R2),
 # C_out of 1, 16, 17, 63, 65 and 512 with guard bands (R3), and a streamed C_in = 256 layer at

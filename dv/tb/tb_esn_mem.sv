@@ -70,6 +70,11 @@ module tb_esn_mem;
   longint unsigned after_reads;
   longint unsigned after_writes;
   bit abort_both;
+  string abort_at;
+  int abort_area_kind;
+  int abort_area_layer;
+  bit area_seen;
+  longint unsigned area_seen_cycle;
   int unsigned thin_rows;
   int unsigned reset_count;
 
@@ -85,15 +90,38 @@ module tb_esn_mem;
   // Interrupt edge
   logic irq_q;
 
-  // Reads the chain rules out, such as data of a layer whose descriptor failed its checks
+  // Reads the chain rules out, such as data of a layer whose descriptor failed its checks, and
+  // a layer's first read of its input while a write of the layer before still waits for its
+  // response
   import "DPI-C" function int esn_read_check(
     input int unsigned addr,
     input int unsigned beats
   );
+  import "DPI-C" function int esn_first_input_read(
+    input int unsigned addr,
+    input int unsigned beats
+  );
+  import "DPI-C" function int esn_area_at(
+    input int unsigned addr,
+    output int kind,
+    output int layer
+  );
 
   always @(posedge clk_i) begin
-    if (rst_ni && m_axi_arvalid && m_axi_arready && esn_read_check(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0)
-      tb_error($sformatf("read burst at 0x%08x holds data that the chain must not read", m_axi_araddr));
+    int kind;
+    int layer;
+    if (rst_ni && m_axi_arvalid && m_axi_arready) begin
+      if (esn_read_check(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0)
+        tb_error($sformatf("read burst at 0x%08x holds data that the chain must not read", m_axi_araddr));
+      if (esn_first_input_read(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0 && !u_memory.writes_idle())
+        tb_error($sformatf("input read at 0x%08x while a write of the layer before waits for its response",
+                           m_axi_araddr));
+      if (!area_seen && abort_area_kind >= 0 && esn_area_at(m_axi_araddr, kind, layer) != 0
+          && kind == abort_area_kind && layer == abort_area_layer) begin
+        area_seen = 1'b1;
+        area_seen_cycle = cycle;
+      end
+    end
   end
 
   always @(posedge clk_i) begin
@@ -249,11 +277,16 @@ module tb_esn_mem;
     longint unsigned first_cycle = cycle;
     longint unsigned first_reads = u_memory.read_bursts;
     longint unsigned first_writes = u_memory.write_beats;
+    area_seen = 1'b0;
     forever begin
       @(posedge clk_i);
       if (irq_o) begin
         tb_error($sformatf("chain ended before the %s trigger", what));
         break;
+      end
+      if (abort_area_kind >= 0) begin
+        if (area_seen && cycle - area_seen_cycle >= after_cycles) break;
+        continue;
       end
       if (after_cycles != 0 && cycle - first_cycle >= after_cycles) break;
       if (after_reads != 0 && u_memory.read_bursts - first_reads >= after_reads) break;
@@ -461,7 +494,7 @@ module tb_esn_mem;
     };
 
     // Reset values, high words before their low words, and the unmapped holes
-    for (int offset = RegBinnerLast; offset >= 0; offset -= 4) begin
+    for (int offset = RegSensorLast; offset >= 0; offset -= 4) begin
       apb_access(1'b0, offset, '0, 4'h0, value, slverr);
       pattern = esn_reset_reg(offset, mapped);
       if (mapped != 0 && (slverr || value != pattern))
@@ -514,7 +547,7 @@ module tb_esn_mem;
     end
 
     // Writes to unmapped addresses, the binner range included
-    for (int unsigned offset = 0; offset <= RegBinnerLast; offset += 4) begin
+    for (int unsigned offset = 0; offset <= RegSensorLast; offset += 4) begin
       if (reg_mapped(offset)) continue;
       apb_access(1'b1, offset, '1, 4'hF, value, slverr);
       if (!slverr) tb_error($sformatf("write to unmapped 0x%03x without pslverr", offset));
@@ -752,6 +785,18 @@ module tb_esn_mem;
     end
   endtask
 
+  // +abort_at=KIND:LAYER aborts after_cycles after the first read of that area of that layer,
+  // KIND being desc, rowptr, mask or weight
+  function automatic void parse_abort_area(string text);
+    string kinds[4] = '{"desc", "rowptr", "mask", "weight"};
+    int area_kinds[4] = '{0, 4, 3, 2};
+    int colon = -1;
+    for (int i = 0; i < text.len(); i++) if (text[i] == ":") colon = i;
+    if (colon > 0) abort_area_layer = text.substr(colon + 1, text.len() - 1).atoi();
+    foreach (kinds[i]) if (text.substr(0, colon > 0 ? colon - 1 : text.len() - 1) == kinds[i]) abort_area_kind = area_kinds[i];
+    if (abort_area_kind < 0) tb_error($sformatf("bad +abort_at=%s", text));
+  endfunction
+
   // Splits the '|' separated chains of +spec
   function automatic void split_chains(string text);
     int first = 0;
@@ -787,9 +832,13 @@ module tb_esn_mem;
     if (!$value$plusargs("after_reads=%d", after_reads)) after_reads = 0;
     if (!$value$plusargs("after_writes=%d", after_writes)) after_writes = 0;
     if (!$value$plusargs("abort_both=%d", abort_both)) abort_both = 1'b0;
+    if (!$value$plusargs("abort_at=%s", abort_at)) abort_at = "";
+    abort_area_kind = -1;
+    abort_area_layer = 0;
+    if (abort_at != "") parse_abort_area(abort_at);
     if (!$value$plusargs("thin=%d", thin_rows)) thin_rows = 0;
     if (!$value$plusargs("resets=%d", reset_count)) reset_count = 4;
-    if (after_cycles == 0 && after_reads == 0 && after_writes == 0) after_reads = 24;
+    if (after_cycles == 0 && after_reads == 0 && after_writes == 0 && abort_at == "") after_reads = 24;
     split_chains(spec_list);
 
     $display("test %s (%s), seed %0d, read latency %0d, write latency %0d, backpressure %0d%%",
