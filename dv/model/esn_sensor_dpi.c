@@ -14,8 +14,9 @@ int esn_sensor_build(const char *spec, unsigned int seed);
 unsigned int esn_sensor_setting(unsigned int offset);
 void esn_sensor_enable(unsigned int window);
 void esn_sensor_discard(void);
-void esn_sensor_word(uint64_t word);
+void esn_sensor_word(uint64_t word, uint64_t cycle);
 void esn_sensor_idle(void);
+uint64_t esn_sensor_idle_due(unsigned int idle);
 int esn_sensor_window_open(void);
 unsigned int esn_sensor_wrapped_windows(void);
 void esn_sensor_region_fault(unsigned int set, unsigned int t, unsigned int resp);
@@ -29,10 +30,14 @@ int esn_sensor_check_chain(void);
 int esn_sensor_check_partial(unsigned int layers_done);
 void esn_sensor_rebase(void);
 unsigned int esn_sensor_expect_reg(unsigned int offset, int *known);
+void esn_sensor_chain_stopped(unsigned int code, int counts_known);
+void esn_sensor_idle_flush(void);
+unsigned int esn_sensor_expect_result(unsigned int offset, int *known);
+void esn_sensor_count_fault(unsigned int chain, unsigned int resp);
 unsigned int esn_sensor_class_words(void);
 unsigned int esn_sensor_class_word(unsigned int index);
 int esn_sensor_stream(const char *spec, unsigned int seed);
-int esn_sensor_stream_next(uint64_t *word, unsigned int *delay);
+int esn_sensor_stream_next(uint64_t *word, unsigned int *delay, int *aimed, int *offset);
 
 #ifdef __cplusplus
 }
@@ -47,7 +52,11 @@ int esn_sensor_stream_next(uint64_t *word, unsigned int *delay);
 typedef struct {
   uint64_t word;
   uint32_t delay;
+  int aimed;
+  int offset;
 } stream_word;
+
+#define MAX_EDGE_OFFSETS 8u
 
 static struct {
   esn_binner binner;
@@ -62,6 +71,10 @@ static struct {
   esn_model_result result;
   uint32_t class_count;
   uint32_t classes[MAX_CLASSES];
+  int stop_code;
+  int stop_counts_known;
+  int idle_flush;
+  uint64_t last_accept;
   stream_word *stream;
   size_t stream_length;
   size_t stream_position;
@@ -196,8 +209,9 @@ void esn_sensor_enable(unsigned int window) {
 void esn_sensor_discard(void) { esn_binner_discard(&sensor.binner); }
 
 /* Windows that open before 2^32 and end after it are counted, to show that a stream crossed it */
-void esn_sensor_word(uint64_t word) {
+void esn_sensor_word(uint64_t word, uint64_t cycle) {
   const esn_binner *binner = &sensor.binner;
+  sensor.last_accept = cycle;
   esn_binner_word(&sensor.binner, word);
   if (binner->open && (uint32_t)(binner->start + binner->settings.window - 1u) < binner->start &&
       !(sensor.wrapped_windows && sensor.wrapped_start == binner->start)) {
@@ -209,6 +223,16 @@ void esn_sensor_word(uint64_t word) {
 unsigned int esn_sensor_wrapped_windows(void) { return sensor.wrapped_windows; }
 
 void esn_sensor_idle(void) { esn_binner_idle(&sensor.binner); }
+
+/* The cycle in which the idle timeout closes the open window if no word is accepted before it:
+   the last word was accepted in cycle c and binned in c + 1, and the window closes in the
+   BIN_IDLE-th cycle after that. A word accepted in that cycle is still binned in the window, so
+   the close needs no word up to and including it. 0 when no window is open or the timeout is
+   off. The model assumes that the open window has its bitmap and that no word is held. */
+uint64_t esn_sensor_idle_due(unsigned int idle) {
+  if (!idle || !sensor.binner.open) return 0;
+  return sensor.last_accept + 1u + idle;
+}
 
 int esn_sensor_window_open(void) { return sensor.binner.open; }
 
@@ -247,6 +271,9 @@ int esn_sensor_chain_start(unsigned int chain) {
   sensor.before_chain = esn_image_copy(sensor.expected);
   esn_model_result_free(&sensor.result);
   sensor.chain = (int)chain;
+  sensor.stop_code = 0;
+  sensor.stop_counts_known = 0;
+  sensor.idle_flush = 0;
   sensor.model_status = esn_model_run(sensor.expected, sensor.chain_base[chain], NULL, &sensor.result);
 
   sensor.class_count = 0;
@@ -294,6 +321,87 @@ unsigned int esn_sensor_expect_reg(unsigned int offset, int *known) {
   value = esn_expect_result_reg(&sensor.result, sensor.chain_base[sensor.chain], offset, known);
   if (offset == 0x00C && sensor.class_count) value |= 0x10u;
   return *known ? value : 0u;
+}
+
+/* Chain results. A chain that the model runs to its end gives every field. A chain stopped by
+   an event the model does not see (ABORT, an error response on a scan write or on the count
+   read-back) keeps its binner fields and code, and its counts only when the stop came after its
+   last layer. The flush that follows a scan's write error with no chain running ends a chain of
+   its own, with no layer done. For RES_INFO, known is 2 when every field but STREAM_ERR is
+   known. */
+void esn_sensor_chain_stopped(unsigned int code, int counts_known) {
+  sensor.stop_code = (int)code;
+  sensor.stop_counts_known = counts_known;
+}
+
+void esn_sensor_idle_flush(void) {
+  sensor.chain = -1;
+  sensor.idle_flush = 1;
+  sensor.stop_code = ESN_ERR_AXI_WRITE;
+  sensor.stop_counts_known = 0;
+}
+
+/* An error response to the first beat of a chain's class counts */
+void esn_sensor_count_fault(unsigned int chain, unsigned int resp) {
+  uint32_t addr = sensor.chain_base[chain % CHAINS], count_base = 0;
+  for (uint32_t layer = 0; layer < sensor.layers; layer++) {
+    uint32_t words[ESN_DESC_WORDS];
+    esn_descriptor desc;
+    for (uint32_t word = 0; word < ESN_DESC_WORDS; word++)
+      words[word] = esn_image_read32(sensor.expected, addr + 4u * word);
+    esn_descriptor_unpack(words, &desc);
+    if (desc.classifier) count_base = desc.count_base;
+    addr = desc.next;
+  }
+  esn_dpi_set_fault(count_base, 0, resp);
+}
+
+unsigned int esn_sensor_expect_result(unsigned int offset, int *known) {
+  int chain_known = sensor.chain >= 0 && !sensor.model_status;
+  int binner = chain_known && sensor.chain != (int)APB_CHAIN;
+  int counts = chain_known && (!sensor.stop_code || sensor.stop_counts_known);
+  const esn_model_result *result = &sensor.result;
+  uint32_t code = sensor.stop_code ? (uint32_t)sensor.stop_code : result->err_code;
+  *known = 1;
+  switch (offset) {
+    case 0x140: {
+      uint32_t info = code | (binner ? 0x100u : 0u) | (binner && sensor.chain == 1 ? 0x200u : 0u);
+      if (!code && sensor.class_count) info |= 0x10000u;
+      if (sensor.idle_flush) {
+        *known = 2;
+        return info;
+      }
+      if (!chain_known) break;
+      if (counts) {
+        *known = result->known_stream;
+        return info | (result->stream_err ? 0x10u : 0u);
+      }
+      *known = 2;
+      return info;
+    }
+    case 0x144:
+      if (sensor.stop_code == ESN_ERR_ABORTED) return 0;
+      if (sensor.stop_code || !chain_known || !result->known_err_addr) break;
+      return result->err_addr;
+    case 0x148:
+      if (sensor.idle_flush) return 0;
+      if (!counts) break;
+      return result->layers_done;
+    case 0x14C:
+      if (!counts || !result->known_malformed) break;
+      return result->malformed_rows;
+    case 0x158:
+    case 0x15C:
+      if (!counts || !result->known_events) break;
+      return (uint32_t)(result->events >> (offset == 0x15C ? 32 : 0));
+    case 0x160:
+    case 0x164:
+      if (!counts || !result->known_adds) break;
+      return (uint32_t)(result->adds >> (offset == 0x164 ? 32 : 0));
+    default: break;
+  }
+  *known = 0;
+  return 0;
 }
 
 /* Checks */
@@ -398,7 +506,8 @@ void esn_sensor_rebase(void) {
    Keys: words=N, step=US (mean timestamp step), gap=CYCLES (mean cycles between words),
    start=TIMESTAMP (the open window's start by default), back=P, range=P, marker=P,
    jump=P (a step of one to three windows), pause=P:CYCLES (a pause after a word),
-   events=0 (markers only) */
+   events=0 (markers only), edge=P (a word aimed at the idle timeout), edges=A:B:.. (the
+   cycles, relative to the closing cycle, that aimed words are taken in, -1:1 by default) */
 
 typedef struct {
   uint64_t state;
@@ -415,8 +524,10 @@ static int chance(xorshift *random, double probability) { return draw(random, 10
 
 int esn_sensor_stream(const char *spec, unsigned int seed) {
   uint32_t words = 100, step = 10, gap = 4, timestamp = 0, pause_cycles = 0;
-  double back = 0, range = 0, marker = 0, jump = 0, pause = 0;
+  double back = 0, range = 0, marker = 0, jump = 0, pause = 0, edge = 0;
   int events = 1, has_start = 0;
+  int edge_offsets[MAX_EDGE_OFFSETS] = {-1, 1};
+  uint32_t edge_count = 2;
   xorshift random = {0x9E3779B97F4A7C15ull ^ ((uint64_t)seed << 17) ^ seed};
   const esn_binner_settings *settings = &sensor.settings;
 
@@ -430,6 +541,19 @@ int esn_sensor_stream(const char *spec, unsigned int seed) {
         sscanf(token, "jump=%lf", &jump) == 1 || sscanf(token, "pause=%lf:%u", &pause, &pause_cycles) == 2 ||
         sscanf(token, "events=%d", &events) == 1)
       continue;
+    if (sscanf(token, "edge=%lf", &edge) == 1) continue;
+    if (!strncmp(token, "edges=", 6)) {
+      char *cursor = token + 6, *end;
+      for (edge_count = 0; *cursor && edge_count < MAX_EDGE_OFFSETS; cursor = *end ? end + 1 : end) {
+        edge_offsets[edge_count++] = (int)strtol(cursor, &end, 10);
+        if (end == cursor || (*end && *end != ':')) {
+          printf("esn_sensor_stream: bad offsets %s\n", token);
+          return 1;
+        }
+      }
+      if (!edge_count) return 1;
+      continue;
+    }
     if (sscanf(token, "start=%llu", &value) == 1) {
       timestamp = (uint32_t)value;
       has_start = 1;
@@ -461,14 +585,20 @@ int esn_sensor_stream(const char *spec, unsigned int seed) {
                                                      : esn_binner_event(stamp, x, y, draw(&random, 2u));
     item->delay = extra + draw(&random, 2u * gap + 1u);
     extra = chance(&random, pause) ? pause_cycles : 0u;
+    if (index && chance(&random, edge)) {
+      item->aimed = 1;
+      item->offset = edge_offsets[draw(&random, edge_count)];
+    }
   }
   return 0;
 }
 
-int esn_sensor_stream_next(uint64_t *word, unsigned int *delay) {
+int esn_sensor_stream_next(uint64_t *word, unsigned int *delay, int *aimed, int *offset) {
   if (sensor.stream_position >= sensor.stream_length) return 0;
   *word = sensor.stream[sensor.stream_position].word;
   *delay = sensor.stream[sensor.stream_position].delay;
+  *aimed = sensor.stream[sensor.stream_position].aimed;
+  *offset = sensor.stream[sensor.stream_position].offset;
   sensor.stream_position++;
   return 1;
 }

@@ -30,20 +30,35 @@ SENSOR_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(SENSOR_MODE
 SENSOR_MODEL_LIB := $(SENSOR_BUILD)/libesn_sensor_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (stream, enable, abort, reset,
-# race, scan_error, reenable), +spec is the chain that every inference runs (its first layer reads the binner's
+# race, scan_error, reenable, enable_running, scan_error_running, class_error, abort_scan,
+# result_race), +spec is the chain that every inference runs (its first layer reads the binner's
 # regions, so it has cin=2), +stream and +stream2 are the word streams (keys in
 # esn_sensor_dpi.c), +window and +idle the binner settings and +cls_bp the backpressure on
 # m_axis_cls in percent. +held=1 fails the test unless a word was held with both sets full,
 # and +wrap=1 unless a window crossed 2^32. +abort_class=1 aborts after the first class word
-# instead of after +after_reads read bursts.
+# instead of after +after_reads read bursts. +status_every=N compares the binner counters and
+# BIN_STATUS every N words while the stream runs, and +probe=1 reads BIN_WINDOWS in and after
+# each idle close that a word is aimed at and expects the close to show from the cycle after it
+# (a reading, the interface does not say when the counter changes). +results=0 leaves the
+# chain result registers unread.
 TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sensor_backward \
   sensor_range sensor_still_markers sensor_still_idle sensor_idle_edges sensor_backpressure \
   sensor_enable sensor_abort sensor_abort_class sensor_reset sensor_race sensor_scan_error \
-  sensor_reenable
+  sensor_reenable sensor_enable_running sensor_scan_error_running sensor_class_error \
+  sensor_abort_scan sensor_idle_close sensor_counters_live sensor_result_race
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
-# Known failures, one reason each
-TB_SENSOR_KNOWN_FAIL :=
+# Known failures, one reason each:
+#   every test           reads the chain result registers (0x140 to 0x17F) after each chain
+#                        end, which the esn_sensor RTL of this branch does not have yet: the reads
+#                        answer with pslverr and zero
+#   sensor_idle_close    also fails without the result reads (+results=0): the block bins a word
+#                        taken in the closing cycle of the idle timeout into a new window, where
+#                        the interface keeps it in the closing one
+#   sensor_idle_edges    also fails without the result reads: the window of inference 5 holds
+#                        words that the model places in the next one
+TB_SENSOR_RESULT_FAIL := $(TB_SENSOR_TESTS) $(TB_SENSOR_TESTS_LONG)
+TB_SENSOR_KNOWN_FAIL := $(TB_SENSOR_RESULT_FAIL)
 
 SENSOR_CHAIN := h=16 w=16 cin=2 cout=10 k=3 t=2 cls=1
 SENSOR_DEEP := h=24 w=20 cin=2 cout=16 k=5 s=2 t=4 wi=6 wo=3; cout=24 k=3; cout=12 k=1 cls=1
@@ -66,9 +81,15 @@ TB_ARGS_sensor_still_markers := +verilator+seed+107 +test=stream +seed=107 +wind
 TB_ARGS_sensor_still_idle := +verilator+seed+108 +test=stream +seed=108 +window=1000000 \
   +idle=3000 +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" \
   +stream="words=120 step=3 gap=10 pause=0.1:9000"
-TB_ARGS_sensor_idle_edges := +verilator+seed+117 +test=stream +seed=117 +window=1000000 +idle=1000 \
-  +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" +stream="words=60 step=3 gap=0 pause=0.2:994" \
-  +stream2="words=60 step=3 gap=0 pause=0.2:1004"
+# Words taken one cycle before and one cycle after the cycle in which the idle timeout closes
+# the window. The timeout is longer than a chain, so that a window's bitmap is always free and
+# no word is held, which the exact closing cycle of the model needs.
+TB_ARGS_sensor_idle_edges := +verilator+seed+117 +test=stream +seed=117 +window=1000000 +idle=3000 \
+  +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" +stream="words=60 step=3 gap=0 edge=0.2" \
+  +stream2="words=60 step=3 gap=0 edge=0.2 edges=1"
+# Words taken in the closing cycle itself, which the interface bins in the closing window
+TB_ARGS_sensor_idle_close := +verilator+seed+118 +test=stream +seed=118 +window=1000000 +idle=3000 \
+  +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" +stream="words=80 step=3 gap=0 edge=0.25 edges=0:1"
 TB_ARGS_sensor_backpressure := +verilator+seed+109 +test=stream +seed=109 +window=20 +held=1 \
   +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=0 jump=0.02"
 TB_ARGS_sensor_enable := +verilator+seed+110 +test=enable +seed=110 +window=100 \
@@ -87,6 +108,20 @@ TB_ARGS_sensor_scan_error := +verilator+seed+114 +test=scan_error +seed=114 +win
 TB_ARGS_sensor_reenable := +verilator+seed+116 +test=reenable +seed=116 +window=400 \
   +spec="h=128 w=16 cin=2 cout=4 k=3 t=1 cls=1" +stream="words=40 step=4 gap=3" \
   +stream2="words=300 step=4 gap=3"
+TB_ARGS_sensor_enable_running := +verilator+seed+119 +test=enable_running +seed=119 +window=100 \
+  +spec="h=16 w=16 cin=2 cout=16 k=3 t=2; cout=10 k=3 cls=1" +stream="words=900 step=2 gap=30"
+TB_ARGS_sensor_scan_error_running := +verilator+seed+120 +test=scan_error_running +seed=120 \
+  +window=100 +spec="h=16 w=16 cin=2 cout=16 k=3 t=2; cout=10 k=3 cls=1" \
+  +stream="words=40 step=4 gap=3" +stream2="words=30 step=4 gap=3"
+TB_ARGS_sensor_class_error := +verilator+seed+124 +test=class_error +seed=124 +window=100 \
+  +spec="$(SENSOR_CHAIN)" +stream="words=40 step=4 gap=3" +stream2="words=400 step=4 gap=3"
+TB_ARGS_sensor_abort_scan := +verilator+seed+125 +test=abort_scan +seed=125 +window=400 \
+  +spec="h=128 w=16 cin=2 cout=4 k=3 t=1 cls=1" +stream="words=150 step=2 gap=1" \
+  +stream2="words=150 step=2 gap=1"
+TB_ARGS_sensor_counters_live := +verilator+seed+126 +test=stream +seed=126 +window=100 +status_every=40 \
+  +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=2 back=0.1 range=0.1 marker=0.05 jump=0.02"
+TB_ARGS_sensor_result_race := +verilator+seed+127 +test=result_race +seed=127 +window=100 +cls_bp=0 \
+  +spec="$(SENSOR_CHAIN)" +stream2="words=25 step=6 gap=0"
 
 # Long runs
 TB_ARGS_sensor_map_128 := +verilator+seed+121 +test=stream +seed=121 +window=500 \

@@ -4,7 +4,7 @@ module tb_esn_sensor;
   import esn_tb_pkg::*;
 
   localparam int unsigned ResetCycles = 4;
-  localparam int unsigned IdleMargin = 4;
+  localparam int unsigned ResultHistory = 1024;
   localparam int unsigned SweepLimit = 9000;
   localparam int unsigned SettleCycles = 2000;
   localparam int unsigned StartLatency = 64;
@@ -22,8 +22,26 @@ module tb_esn_sensor;
   localparam int unsigned RegBinSet0Base = 32'h114;
   localparam int unsigned RegBinChain1 = 32'h124;
   localparam int unsigned RegBinEvents = 32'h128;
+  localparam int unsigned RegBinWindows = 32'h134;
   localparam int unsigned RegBinStarts = 32'h138;
   localparam int unsigned RegBinLast = 32'h13C;
+
+  // Chain result registers and fields
+  localparam int unsigned RegResInfo = 32'h140;
+  localparam int unsigned RegResErrAddr = 32'h144;
+  localparam int unsigned RegResLayersDone = 32'h148;
+  localparam int unsigned RegResMalformedRows = 32'h14C;
+  localparam int unsigned RegResCyclesLo = 32'h150;
+  localparam int unsigned RegResCyclesHi = 32'h154;
+  localparam int unsigned RegResAddsHi = 32'h164;
+  localparam int unsigned RegResChains = 32'h168;
+  localparam int unsigned RegResError = 32'h16C;
+  localparam int unsigned RegResultLast = 32'h17C;
+  localparam logic [31:0] ResStreamErr = 32'h10;
+  localparam logic [31:0] ResBinner = 32'h100;
+  localparam logic [31:0] ResSet = 32'h200;
+  localparam logic [31:0] ResClass = 32'h1_0000;
+  localparam logic [31:0] ResErrorBits = 32'h307;
   localparam logic [31:0] BinEnable = 32'h1;
   localparam logic [31:0] BinSweeping = 32'h1;
   localparam logic [31:0] BinSet0Full = 32'h2;
@@ -32,7 +50,9 @@ module tb_esn_sensor;
   localparam logic [31:0] BinTimestep = 32'h1F00;
   localparam logic [31:0] BinFillingSet = 32'h1_0000;
   localparam logic [31:0] IrqClass = 32'h10;
-  localparam logic [31:0] IrqAll = 32'h1F;
+  localparam logic [31:0] IrqResult = 32'h20;
+  localparam logic [31:0] IrqOverrun = 32'h40;
+  localparam logic [31:0] IrqAll = 32'h7F;
   localparam logic [31:0] IrqChainEnd = IrqDone | IrqError | IrqAborted;
   localparam logic [1:0] RespSlverr = 2'b10;
 
@@ -44,8 +64,12 @@ module tb_esn_sensor;
   import "DPI-C" function int unsigned esn_sensor_setting(input int unsigned offset);
   import "DPI-C" function void esn_sensor_enable(input int unsigned window);
   import "DPI-C" function void esn_sensor_discard();
-  import "DPI-C" function void esn_sensor_word(input longint unsigned word);
+  import "DPI-C" function void esn_sensor_word(
+    input longint unsigned word,
+    input longint unsigned cycle
+  );
   import "DPI-C" function void esn_sensor_idle();
+  import "DPI-C" function longint unsigned esn_sensor_idle_due(input int unsigned idle);
   import "DPI-C" function int esn_sensor_window_open();
   import "DPI-C" function int unsigned esn_sensor_wrapped_windows();
   import "DPI-C" function void esn_sensor_region_fault(
@@ -66,6 +90,19 @@ module tb_esn_sensor;
     input int unsigned offset,
     output int known
   );
+  import "DPI-C" function void esn_sensor_chain_stopped(
+    input int unsigned code,
+    input int counts_known
+  );
+  import "DPI-C" function void esn_sensor_idle_flush();
+  import "DPI-C" function int unsigned esn_sensor_expect_result(
+    input int unsigned offset,
+    output int known
+  );
+  import "DPI-C" function void esn_sensor_count_fault(
+    input int unsigned chain,
+    input int unsigned resp
+  );
   import "DPI-C" function int unsigned esn_sensor_class_words();
   import "DPI-C" function int unsigned esn_sensor_class_word(input int unsigned index);
   import "DPI-C" function int esn_sensor_stream(
@@ -74,7 +111,9 @@ module tb_esn_sensor;
   );
   import "DPI-C" function int esn_sensor_stream_next(
     output longint unsigned word,
-    output int unsigned delay
+    output int unsigned delay,
+    output int aimed,
+    output int offset
   );
 
   `include "dv/tb/esn_tb_ports.svh"
@@ -156,6 +195,9 @@ module tb_esn_sensor;
   bit expect_held;
   bit expect_wrap;
   bit abort_in_class;
+  bit check_results;
+  bit probe_windows;
+  int unsigned status_every;
 
   // Chains as seen at the ports
   logic [31:0] chain_base[ChainCount];
@@ -165,14 +207,18 @@ module tb_esn_sensor;
   int unsigned running_chain;
   bit region_check_due[2];
   bit stopped_chain_due;
+  int unsigned stopped_code;
+  int stopped_layers_expected;
   int unsigned chains_started;
   int unsigned chains_ended;
   longint unsigned chain_end_cycle;
+  longint unsigned chain_first_read_cycle;
   int unsigned binner_starts;
   int unsigned apb_wins;
   longint unsigned reads_at_start;
   int unsigned start_order[$];
   int unsigned set_write_bursts;
+  int unsigned set_writes[2];
 
   // Class words of the running chain
   logic [31:0] class_words[$];
@@ -189,6 +235,11 @@ module tb_esn_sensor;
   longint unsigned held_cycles;
   longint unsigned words_accepted;
 
+  // Words aimed at the idle timeout, by the cycle they are taken in relative to the close
+  longint unsigned aimed_cycle;
+  int unsigned aimed_hits[int];
+  int unsigned probes_done;
+
   // BIN_STATUS polled while the stream runs
   bit status_watch;
   int unsigned status_polls;
@@ -203,6 +254,11 @@ module tb_esn_sensor;
              cycle, chains_started, binner_starts, chains_ended, words_accepted, held_cycles);
     $display("[%0d] registers compared in full for %0d of %0d ended chains", cycle, chains_fully_compared,
              chains_ended);
+    if (check_results)
+      $display("[%0d] result registers compared for %0d of %0d chain ends", cycle, results_compared,
+               result_state.chains);
+    foreach (aimed_hits[offset])
+      $display("[%0d] %0d words taken %0d cycles after the idle close was due", cycle, aimed_hits[offset], offset);
     if (status_polls != 0)
       $display("[%0d] BIN_STATUS read %0d times, %0d with HELD and both sets full", cycle, status_polls,
                held_with_sets_full);
@@ -258,13 +314,68 @@ module tb_esn_sensor;
   task automatic drive_stream();
     longint unsigned word;
     int unsigned delay;
+    int aimed;
+    int offset;
     stream_busy = 1'b1;
-    while (!stream_abandon && esn_sensor_stream_next(word, delay) != 0) begin
+    while (!stream_abandon && esn_sensor_stream_next(word, delay, aimed, offset) != 0) begin
       repeat (delay) @(posedge clk_i);
       while (stream_pause && !stream_abandon) @(posedge clk_i);
+      if (aimed != 0 && !stream_abandon) aim_word(offset);
       if (!stream_abandon) present_word(word);
     end
     stream_busy = 1'b0;
+  endtask
+
+  // Waits so that the next word is taken offset cycles after the cycle in which the idle timeout
+  // would close the window. A task resumed by a clock edge sees the cycle that edge ended.
+  task automatic aim_word(input int offset);
+    longint unsigned due;
+    longint unsigned target;
+    int unsigned windows;
+    int known;
+    @(posedge clk_i);
+    due = esn_sensor_idle_due(idle_cycles);
+    if (due == 0) return;
+    target = due + longint'(offset);
+    if (target <= cycle + 2) return;
+    windows = esn_sensor_expect_reg(RegBinWindows, known);
+    if (probe_windows) begin
+      automatic longint unsigned first_access = due + longint'(probes_done % 2);
+      automatic int unsigned expected = windows + (offset >= 1 && first_access > due ? 1 : 0);
+      probes_done++;
+      fork
+        probe_window_count(first_access, due, expected, offset);
+      join_none
+    end
+    while (cycle < target - 1) @(posedge clk_i);
+    aimed_cycle = target;
+    aimed_hits[offset]++;
+  endtask
+
+  // BIN_WINDOWS read whose first access cycle is first_access, when the bus is free for it
+  task automatic probe_window_count(input longint unsigned first_access, input longint unsigned due,
+                                    input int unsigned expected, input int offset);
+    logic [31:0] value;
+    if (apb_lock.try_get(1) == 0) return;
+    while (cycle + 2 < first_access) @(posedge clk_i);
+    if (cycle + 2 != first_access) begin
+      apb_lock.put(1);
+      return;
+    end
+    reg_read(RegBinWindows, value);
+    apb_lock.put(1);
+    if (apb_first_access != first_access)
+      tb_error($sformatf("BIN_WINDOWS probe read in cycle %0d, aimed at %0d", apb_first_access, first_access));
+    else if (value != expected)
+      tb_error($sformatf(
+               "BIN_WINDOWS reads %0d in cycle %0d, the idle close due in cycle %0d and the next word taken %0d cycles after it, the model expects %0d",
+               value,
+               first_access,
+               due,
+               offset,
+               expected
+               ));
+    else $display("[%0d] BIN_WINDOWS probe in cycle %0d (word %0d cycles after the close): %0d", cycle, first_access, offset, value);
   endtask
 
   // Holds the word until the port takes it, and returns on the edge that takes it
@@ -278,23 +389,20 @@ module tb_esn_sensor;
     aer_tdata  = $urandom;
   endtask
 
-  // Accepted words go to the model in order, with the idle timeouts between them
+  // Accepted words go to the model in order, and the idle timeout closes the window in the
+  // cycle the model states unless a word is taken in it
   always @(posedge clk_i) begin
+    longint unsigned due;
     if (rst_ni && aer_tvalid && !aer_tready) held_cycles <= held_cycles + 1;
+    due = esn_sensor_idle_due(idle_cycles);
     if (rst_ni && aer_tvalid && aer_tready) begin
-      if (idle_cycles != 0 && esn_sensor_window_open() != 0
-          && cycle - last_accept_cycle + IdleMargin >= idle_cycles
-          && cycle - last_accept_cycle <= idle_cycles + IdleMargin)
-        tb_error($sformatf(
-                 "word taken %0d cycles after the last one, too close to BIN_IDLE %0d to predict",
-                 cycle - last_accept_cycle,
-                 idle_cycles
-                 ));
-      esn_sensor_word(aer_tdata);
+      if (aimed_cycle != 0 && cycle != aimed_cycle)
+        tb_error($sformatf("word aimed at cycle %0d taken in cycle %0d", aimed_cycle, cycle));
+      aimed_cycle = 0;
+      esn_sensor_word(aer_tdata, cycle);
       last_accept_cycle <= cycle;
       words_accepted <= words_accepted + 1;
-    end else if (idle_cycles != 0 && esn_sensor_window_open() != 0
-                 && cycle - last_accept_cycle == idle_cycles + IdleMargin) begin
+    end else if (rst_ni && due != 0 && cycle == due) begin
       esn_sensor_idle();
     end
   end
@@ -337,7 +445,10 @@ module tb_esn_sensor;
   always @(posedge clk_i) begin
     if (rst_ni && m_axi_awvalid && m_axi_awready)
       for (int unsigned set = 0; set < 2; set++)
-        if (m_axi_awaddr >= set_base[set] && m_axi_awaddr - set_base[set] < set_bytes) set_write_bursts++;
+        if (m_axi_awaddr >= set_base[set] && m_axi_awaddr - set_base[set] < set_bytes) begin
+          set_write_bursts++;
+          set_writes[set]++;
+        end
     if (rst_ni && m_axi_arvalid && m_axi_arready) begin
       for (int unsigned chain = 0; chain < ChainCount; chain++)
         if (m_axi_araddr == chain_base[chain]) chain_started(chain);
@@ -360,6 +471,8 @@ module tb_esn_sensor;
 
     chain_running = 1'b1;
     running_chain = chain;
+    chain_first_read_cycle = cycle;
+    if (chain == ApbChain) start_pready_cycle[ApbChain] = start_write_cycle;
     chains_started++;
     start_order.push_back(chain);
     reads_at_start = u_memory.read_bursts;
@@ -369,6 +482,84 @@ module tb_esn_sensor;
       binner_starts++;
       region_check_due[chain] = 1'b1;
     end
+  endfunction
+
+  // APB transfers as the block sees them: the first access cycle of the last one, and the START
+  // writes by their pready cycle
+  longint unsigned apb_first_access;
+  longint unsigned start_write_cycle;
+  longint unsigned start_pready_cycle[ChainCount];
+
+  // Result state as the specification defines it: RES_CHAINS, IRQ_STATUS.RESULT and OVERRUN and
+  // RES_ERROR after each cycle. A chain ends in the first cycle with irq_o high (CYCLES counts
+  // up to the cycle before it), and a write takes effect at the end of its pready cycle.
+  typedef struct packed {
+    logic [31:0] chains;
+    logic result;
+    logic overrun;
+    logic error_known;
+    logic [31:0] error;
+  } result_state_t;
+  result_state_t result_state;
+  result_state_t result_after[longint unsigned];
+  longint unsigned last_end_cycle;
+  longint unsigned reset_exit_cycle;
+
+  // Expected result of the chain that ended last, from the model where it knows the value
+  int unsigned ended_index;
+  string ended_label;
+  bit ended_binner;
+  bit ended_set;
+  logic [31:0] ended_result[RegResAddsHi/4+1];
+  int ended_result_known[RegResAddsHi/4+1];
+  longint unsigned ended_cycles_low;
+  longint unsigned ended_cycles_high;
+  int unsigned results_compared;
+  int unsigned results_missed;
+
+  function automatic void update_result_state(input bit chain_end, input bit write_done,
+                                              input logic [11:0] write_addr, input logic [31:0] write_data,
+                                              input logic [31:0] end_error, input bit end_error_known,
+                                              input longint unsigned at);
+    bit clear_result = write_done && write_addr == RegIrqStatus && write_data[5];
+    bit clear_overrun = write_done && write_addr == RegIrqStatus && write_data[6];
+    bit clear_error = write_done && write_addr == RegResError;
+    longint unsigned oldest;
+    if (chain_end) begin
+      if (result_state.result && !clear_result) result_state.overrun = 1'b1;
+      else if (clear_overrun) result_state.overrun = 1'b0;
+      result_state.result = 1'b1;
+      result_state.chains++;
+      if (clear_error || (result_state.error_known && result_state.error[2:0] == 0)) begin
+        if (!end_error_known) begin
+          result_state.error_known = 1'b0;
+        end else if (end_error[2:0] != 0) begin
+          result_state.error = end_error;
+          result_state.error_known = 1'b1;
+        end else if (clear_error) begin
+          result_state.error = '0;
+          result_state.error_known = 1'b1;
+        end
+      end
+    end else begin
+      if (clear_result) result_state.result = 1'b0;
+      if (clear_overrun) result_state.overrun = 1'b0;
+      if (clear_error) begin
+        result_state.error = '0;
+        result_state.error_known = 1'b1;
+      end
+    end
+    result_after[at] = result_state;
+    if (result_after.size() > ResultHistory && result_after.first(oldest) != 0) result_after.delete(oldest);
+  endfunction
+
+  // State that a read whose first access cycle is first_access returns
+  function automatic result_state_t result_seen(input longint unsigned first_access);
+    if (!result_after.exists(first_access - 1)) begin
+      tb_error($sformatf("no result state recorded for cycle %0d", first_access - 1));
+      return result_state;
+    end
+    return result_after[first_access-1];
   endfunction
 
   // Chain end: memory and class words at the edge the interrupt rises, registers after it
@@ -383,8 +574,43 @@ module tb_esn_sensor;
 
   always @(posedge clk_i) begin
     int known;
+    bit chain_end;
+    bit write_done;
+    logic [31:0] info;
     irq_q <= irq_o;
-    if (rst_ni && irq_o && !irq_q && chain_running) begin
+    chain_end = rst_ni && irq_o && !irq_q;
+    write_done = rst_ni && apb_psel && apb_penable && apb_pready && apb_pwrite && apb_pstrb == 4'hF;
+    if (rst_ni && apb_psel && apb_penable && apb_pready) apb_first_access <= cycle - 1;
+    if (write_done && apb_paddr == 12'(RegCtrl) && apb_pwdata[0]) start_write_cycle = cycle;
+
+    if (!rst_ni) begin
+      result_state = '0;
+      result_state.error_known = 1'b1;
+      result_after.delete();
+      last_end_cycle = cycle;
+      reset_exit_cycle = cycle;
+    end else begin
+      if (chain_end) begin
+        ended_index = result_state.chains + 1;
+        ended_binner = chain_running && running_chain != ApbChain;
+        ended_set = ended_binner && running_chain == 1;
+        ended_label = chain_running ? $sformatf("chain %0d", running_chain) : "the flush from idle";
+        for (int unsigned offset = RegResInfo; offset <= RegResAddsHi; offset += 4)
+          ended_result[offset/4] = esn_sensor_expect_result(offset, ended_result_known[offset/4]);
+        info = ended_result[RegResInfo/4];
+        if (!chain_running && ended_result_known[RegResInfo/4] == 0) info = '0;
+        ended_cycles_high = chain_running ? cycle - last_end_cycle - 1 : '1;
+        ended_cycles_low = chain_running ? cycle - chain_first_read_cycle : 0;
+        if (chain_running && running_chain == ApbChain)
+          ended_cycles_low = cycle - start_pready_cycle[ApbChain] - 1;
+        if (chain_running && running_chain == ApbChain) ended_cycles_high = ended_cycles_low;
+        last_end_cycle = cycle;
+      end
+      update_result_state(chain_end, write_done, apb_paddr, apb_pwdata, info & ResErrorBits,
+                          chain_end && ended_result_known[RegResInfo/4] != 0, cycle);
+    end
+
+    if (chain_end && chain_running) begin
       if (!stopped_chain_due) begin
         if (esn_sensor_check_chain() != 0)
           tb_error($sformatf("memory differs from the model after chain %0d", running_chain));
@@ -426,12 +652,14 @@ module tb_esn_sensor;
 
   // Registers of each ended chain, read in this order. A start clears them, so a value counts
   // only when a later STATUS read still shows BUSY low.
-  localparam int unsigned ResultReads = 14;
+  localparam int unsigned ResultReads = 16;
   localparam int unsigned ResultOrder[ResultReads] = '{
       RegStatus,
       RegIrqStatus,
       RegEventsLo,
       RegEventsLo + 4,
+      RegCyclesLo,
+      RegCyclesLo + 4,
       RegStatus,
       RegAddsLo,
       RegAddsHi,
@@ -445,7 +673,7 @@ module tb_esn_sensor;
   };
 
   function automatic void compare_result_reg(input int unsigned offset, input logic [31:0] value);
-    logic [31:0] mask = offset == RegIrqStatus ? IrqAll : '1;
+    logic [31:0] mask = offset == RegIrqStatus ? IrqAll & ~(IrqResult | IrqOverrun) : '1;
     if (ended_known[offset/4] && (value & mask) != ended_expected[offset/4])
       tb_error($sformatf(
                "chain %0d: register 0x%03x reads 0x%08x, the model expects 0x%08x",
@@ -455,6 +683,151 @@ module tb_esn_sensor;
                ended_expected[offset/4]
                ));
   endfunction
+
+  // Live registers of the chain that ended, valid where a later STATUS read showed BUSY low
+  logic [31:0] live_value[RegAddsHi/4+1];
+  bit live_valid[RegAddsHi/4+1];
+
+  function automatic void clear_live();
+    foreach (live_valid[index]) live_valid[index] = 1'b0;
+  endfunction
+
+  function automatic void set_live(input int unsigned offset, input logic [31:0] value);
+    live_value[offset/4] = value;
+    live_valid[offset/4] = 1'b1;
+  endfunction
+
+  // Every live chain register, for a stop after which no chain starts
+  task automatic read_live_registers();
+    logic [31:0] value;
+    clear_live();
+    for (int unsigned offset = RegStatus; offset <= RegAddsHi; offset += 4) begin
+      if (!reg_mapped(offset) || offset == RegIrqStatus || offset == RegIrqEnable || offset == RegChainBase)
+        continue;
+      reg_read(offset, value);
+      set_live(offset, value);
+    end
+  endtask
+
+  function automatic void compare_result_word(input int unsigned offset, input logic [31:0] value,
+                                              input logic [31:0] expected, input logic [31:0] mask,
+                                              input string source, inout int unsigned compared);
+    compared++;
+    if ((value & mask) != (expected & mask))
+      tb_error($sformatf(
+               "result of %s: register 0x%03x reads 0x%08x, %s expects 0x%08x (mask 0x%08x)",
+               ended_label,
+               offset,
+               value,
+               source,
+               expected,
+               mask
+               ));
+  endfunction
+
+  // The result registers of the chain that ended last, against the model or, where the model
+  // leaves a value open, against the live registers read before any later start. The block is
+  // read between two reads of RES_CHAINS, which must agree.
+  task automatic check_result_block();
+    logic [31:0] chains_first;
+    logic [31:0] chains_last;
+    logic [31:0] value[RegResError/4+1];
+    longint unsigned first_access[RegResError/4+1];
+    longint unsigned chains_first_access;
+    result_state_t seen;
+    logic [31:0] expected;
+    int unsigned compared = 0;
+    longint unsigned cycles;
+    int known;
+    if (!check_results) return;
+
+    reg_read(RegResChains, chains_first);
+    chains_first_access = apb_first_access;
+    for (int unsigned offset = RegResInfo; offset <= RegResError; offset += 4) begin
+      if (offset == RegResChains) continue;
+      reg_read(offset, value[offset/4]);
+      first_access[offset/4] = apb_first_access;
+    end
+    reg_read(RegResChains, chains_last);
+    seen = result_seen(chains_first_access);
+    if (chains_first != seen.chains)
+      tb_error($sformatf("RES_CHAINS reads %0d, %0d chains have ended", chains_first, seen.chains));
+    if (chains_last != chains_first || chains_first != ended_index) begin
+      results_missed++;
+      tb_error($sformatf("result of %s (chain end %0d) replaced while it was read: RES_CHAINS %0d then %0d",
+                         ended_label, ended_index, chains_first, chains_last));
+      return;
+    end
+
+    // Code, binner and set, class and STREAM_ERR
+    known = ended_result_known[RegResInfo/4];
+    if (known != 0) begin
+      compare_result_word(RegResInfo, value[RegResInfo/4], ended_result[RegResInfo/4],
+                          known == 2 ? ~ResStreamErr : '1, "the model", compared);
+      if (known == 2 && live_valid[RegStatus/4])
+        compare_result_word(RegResInfo, value[RegResInfo/4], live_value[RegStatus/4][2] ? ResStreamErr : '0,
+                            ResStreamErr, "STATUS.STREAM_ERR", compared);
+    end else if (live_valid[RegErrCode/4]) begin
+      expected = live_value[RegErrCode/4] | (ended_binner ? ResBinner : '0) | (ended_set ? ResSet : '0);
+      compare_result_word(RegResInfo, value[RegResInfo/4], expected, ResErrorBits, "ERR_CODE", compared);
+    end
+
+    // Error address
+    if (ended_result_known[RegResErrAddr/4] != 0)
+      compare_result_word(RegResErrAddr, value[RegResErrAddr/4], ended_result[RegResErrAddr/4], '1,
+                          "the model", compared);
+    else if (u_memory.error_seen && (value[RegResInfo/4][2:0] == ErrAxiRead || value[RegResInfo/4][2:0] == ErrAxiWrite))
+      compare_result_word(RegResErrAddr, value[RegResErrAddr/4], u_memory.error_burst_addr, '1,
+                          "the erroring burst", compared);
+    else if (live_valid[RegErrAddr/4])
+      compare_result_word(RegResErrAddr, value[RegResErrAddr/4], live_value[RegErrAddr/4], '1, "ERR_ADDR",
+                          compared);
+
+    // Counts, from the model or as the live registers held them
+    for (int unsigned offset = RegResLayersDone; offset <= RegResAddsHi; offset += 4) begin
+      int unsigned live_offset;
+      case (offset)
+        RegResLayersDone: live_offset = RegLayersDone;
+        RegResMalformedRows: live_offset = RegMalformedRows;
+        default: live_offset = RegCyclesLo + offset - RegResCyclesLo;
+      endcase
+      if (ended_result_known[offset/4] != 0)
+        compare_result_word(offset, value[offset/4], ended_result[offset/4], '1, "the model", compared);
+      else if (live_valid[live_offset/4])
+        compare_result_word(offset, value[offset/4], live_value[live_offset/4], '1, "the live register", compared);
+    end
+    cycles = {value[RegResCyclesHi/4], value[RegResCyclesLo/4]};
+    if (cycles < ended_cycles_low || cycles > ended_cycles_high)
+      tb_error($sformatf("result of %s: CYCLES %0d, outside %0d to %0d from the start and end cycles", ended_label,
+                         cycles, ended_cycles_low, ended_cycles_high));
+
+    // First stopping error since it was cleared
+    seen = result_seen(first_access[RegResError/4]);
+    if (seen.error_known)
+      compare_result_word(RegResError, value[RegResError/4], seen.error, '1, "the first error since the clear",
+                          compared);
+    for (int unsigned offset = RegResAddsHi + 4; offset <= RegResultLast; offset += 4) begin
+      if (offset == RegResChains || offset == RegResError) continue;
+      reg_read(offset, expected);
+      compare_result_word(offset, expected, '0, '1, "an unlisted word", compared);
+    end
+    results_compared++;
+    $display("[%0d] result of %s (chain end %0d): %0d words compared, RES_INFO 0x%08x", cycle, ended_label,
+             ended_index, compared, value[RegResInfo/4]);
+  endtask
+
+  // IRQ_STATUS bits RESULT and OVERRUN against the result state at the read
+  function automatic void check_result_irq(input logic [31:0] irq_status, input longint unsigned read_cycle);
+    result_state_t seen;
+    if (!check_results) return;
+    seen = result_seen(read_cycle);
+    if (irq_status[5] != seen.result || irq_status[6] != seen.overrun)
+      tb_error($sformatf("IRQ_STATUS 0x%02x in cycle %0d: RESULT %0d OVERRUN %0d, expected %0d and %0d",
+                         irq_status, read_cycle, irq_status[5], irq_status[6], seen.result, seen.overrun));
+  endfunction
+
+  // Set to leave RESULT pending after each chain end, so that the next end sets OVERRUN
+  bit keep_result;
 
   task automatic handle_chain_ends();
     logic [31:0] value;
@@ -474,29 +847,42 @@ module tb_esn_sensor;
         apb_lock.put(1);
         continue;
       end
+      clear_live();
       if (stopped_chain_due) begin
         reg_read(RegIrqStatus, irq_status);
-        reg_read(RegErrCode, error_code);
-        reg_read(RegLayersDone, layers_done);
-        if ((irq_status & IrqAborted) == 0 || error_code != ErrAborted)
+        check_result_irq(irq_status, apb_first_access);
+        read_live_registers();
+        error_code = live_value[RegErrCode/4];
+        layers_done = live_value[RegLayersDone/4];
+        if (stopped_code == ErrAborted && ((irq_status & IrqAborted) == 0 || error_code != ErrAborted))
           tb_error($sformatf("after ABORT: IRQ_STATUS 0x%0x ERR_CODE %0d", irq_status, error_code));
-        if (esn_sensor_check_partial(layers_done) != 0)
-          tb_error("memory outside the aborted layer differs from the model");
-        if (abort_in_class && (class_last_seen || class_words.size() > class_words_at_abort + 1))
+        if (stopped_code != ErrAborted && ((irq_status & IrqError) == 0 || error_code != stopped_code))
+          tb_error($sformatf("after the error: IRQ_STATUS 0x%0x ERR_CODE %0d, expected code %0d", irq_status,
+                             error_code, stopped_code));
+        if (stopped_code != ErrAborted && !(u_memory.error_seen && live_value[RegErrAddr/4] == u_memory.error_burst_addr))
+          tb_error($sformatf("after the error: ERR_ADDR 0x%08x, the erroring burst starts at 0x%08x",
+                             live_value[RegErrAddr/4], u_memory.error_burst_addr));
+        if (stopped_layers_expected >= 0 && layers_done != stopped_layers_expected)
+          tb_error($sformatf("after the error: LAYERS_DONE %0d, expected %0d", layers_done, stopped_layers_expected));
+        if (stopped_layers_expected >= 0 ? esn_sensor_check_chain() != 0 : esn_sensor_check_partial(layers_done) != 0)
+          tb_error("memory outside the stopped layer differs from the model");
+        if (stopped_code == ErrAborted && abort_in_class
+            && (class_last_seen || class_words.size() > class_words_at_abort + 1))
           tb_error($sformatf(
                    "class frame went on after ABORT: %0d words then, %0d at the end, tlast %0d",
                    class_words_at_abort,
                    class_words.size(),
                    class_last_seen
                    ));
-        if (abort_in_class)
-          foreach (class_words[index])
-            if (class_words[index] != esn_sensor_class_word(index))
-              tb_error($sformatf("class %0d before ABORT: count %0d, the model expects %0d", index,
-                                 class_words[index], esn_sensor_class_word(index)));
+        if (class_last_seen) tb_error("a stopped chain sent a whole class frame");
+        foreach (class_words[index])
+          if (class_words[index] != esn_sensor_class_word(index))
+            tb_error($sformatf("class %0d before the stop: count %0d, the model expects %0d", index,
+                               class_words[index], esn_sensor_class_word(index)));
         if (abort_in_class)
           $display("[%0d] ABORT after %0d class words, %0d taken in all", cycle, class_words_at_abort,
                    class_words.size());
+        check_result_block();
         stopped_chain_due = 1'b0;
       end else begin
         compared = 0;
@@ -508,6 +894,7 @@ module tb_esn_sensor;
           if (ResultOrder[index] == RegIrqStatus) begin
             irq_status = value;
             irq_read = 1'b1;
+            check_result_irq(irq_status, apb_first_access);
           end
           if (ResultOrder[index] != RegStatus) begin
             pending_offsets.push_back(ResultOrder[index]);
@@ -516,18 +903,26 @@ module tb_esn_sensor;
           end
           if ((value & StatusBusy) != 0) break;
           compare_result_reg(RegStatus, value);
-          foreach (pending_offsets[item]) compare_result_reg(pending_offsets[item], pending_values[item]);
+          set_live(RegStatus, value);
+          foreach (pending_offsets[item]) begin
+            compare_result_reg(pending_offsets[item], pending_values[item]);
+            set_live(pending_offsets[item], pending_values[item]);
+          end
           compared += pending_offsets.size();
           pending_offsets.delete();
           pending_values.delete();
         end
-        if (!irq_read) reg_read(RegIrqStatus, irq_status);
+        if (!irq_read) begin
+          reg_read(RegIrqStatus, irq_status);
+          check_result_irq(irq_status, apb_first_access);
+        end
         if (compared == ResultReads - 5) chains_fully_compared++;
         else
           $display("[%0d] %0d of %0d registers of chain %0d compared before the next start", cycle,
                    compared, ResultReads - 5, ended_chain);
+        check_result_block();
       end
-      reg_write(RegIrqStatus, irq_status);
+      reg_write(RegIrqStatus, keep_result ? irq_status & ~IrqResult : irq_status);
       apb_lock.put(1);
     end
   endtask
@@ -624,9 +1019,10 @@ module tb_esn_sensor;
   task automatic test_stream();
     program_binner();
     enable_binner();
-    status_watch = expect_held;
+    status_watch = expect_held || status_every != 0;
     fork
-      watch_binner_status();
+      if (status_every != 0) watch_binner_counters();
+      else watch_binner_status();
     join_none
     run_stream(stream_spec, seed);
     if (second_stream_spec != "") run_stream(second_stream_spec, seed + 1);
@@ -656,12 +1052,12 @@ module tb_esn_sensor;
     logic [31:0] value;
     logic [31:0] pattern;
     bit slverr;
-    for (int unsigned offset = RegBinCtrl; offset <= RegBinLast; offset += 4) begin
+    for (int unsigned offset = RegBinCtrl; offset <= (check_results ? RegResultLast : RegBinLast); offset += 4) begin
       apb_lock.get(1);
       apb_access(1'b0, offset, '0, 4'h0, value, slverr);
       apb_lock.put(1);
       if (slverr || (offset != RegBinStatus && value != '0))
-        tb_error($sformatf("binner register 0x%03x after reset: 0x%08x pslverr %0d", offset, value, slverr));
+        tb_error($sformatf("register 0x%03x after reset: 0x%08x pslverr %0d", offset, value, slverr));
     end
     for (int unsigned offset = RegBinWindow; offset <= RegBinChain1; offset += 4) begin
       pattern = $urandom;
@@ -722,6 +1118,9 @@ module tb_esn_sensor;
         if (abort_in_class) while (chain_running && class_words.size() == 0) @(posedge clk_i);
         if (chain_running) begin
           stopped_chain_due = 1'b1;
+          stopped_code = ErrAborted;
+          stopped_layers_expected = -1;
+          esn_sensor_chain_stopped(ErrAborted, 0);
           bus_write(RegCtrl, CtrlAbort);
           class_words_at_abort = class_words.size();
           esn_sensor_discard();
@@ -744,6 +1143,9 @@ module tb_esn_sensor;
     logic [31:0] status;
     stream_pause = 1'b1;
     while (aer_tvalid) @(posedge clk_i);
+
+    // A waiting word may still close windows, one every two cycles, before it shows as held
+    repeat (16) @(posedge clk_i);
     do bus_read(RegBinStatus, status); while ((status & BinHeld) != 0);
     repeat (4) @(posedge clk_i);
   endtask
@@ -781,6 +1183,7 @@ module tb_esn_sensor;
     timesteps = (esn_sensor_setting(RegBinShape) >> 16 & 'h1F) + 1;
     esn_sensor_region_fault(set, timesteps - 1, RespSlverr);
     u_memory.clear_errors();
+    esn_sensor_idle_flush();
     run_stream(second_stream_spec, seed + 1);
     if (esn_sensor_window_status() != ((timesteps - 1) << 8 | set << 16))
       tb_error("the second stream did not stay in one inference up to its last window");
@@ -789,14 +1192,19 @@ module tb_esn_sensor;
     esn_sensor_discard();
     esn_sensor_region_fault(0, 0, 0);
 
-    bus_read(RegIrqStatus, irq_status);
-    if ((irq_status & IrqAll) != IrqError)
+    apb_lock.get(1);
+    reg_read(RegIrqStatus, irq_status);
+    check_result_irq(irq_status, apb_first_access);
+    if ((irq_status & IrqAll & ~(IrqResult | IrqOverrun)) != IrqError)
       tb_error($sformatf("IRQ_STATUS 0x%0x after the faulty scan, expected ERROR alone", irq_status));
-    bus_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after the faulty scan");
-    bus_expect(RegErrCode, ErrAxiWrite, '1, "ERR_CODE after the faulty scan");
+    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after the faulty scan");
+    reg_expect(RegErrCode, ErrAxiWrite, '1, "ERR_CODE after the faulty scan");
     if (!u_memory.error_seen || !u_memory.error_is_write) tb_error("the memory answered no write with SLVERR");
-    else bus_expect(RegErrAddr, u_memory.error_burst_addr, '1, "ERR_ADDR after the faulty scan");
-    bus_write(RegIrqStatus, irq_status);
+    else reg_expect(RegErrAddr, u_memory.error_burst_addr, '1, "ERR_ADDR after the faulty scan");
+    read_live_registers();
+    check_result_block();
+    reg_write(RegIrqStatus, irq_status);
+    apb_lock.put(1);
     if (chain_running) tb_error("a chain started from the faulty set");
     enable_binner_after_flush();
 
@@ -847,6 +1255,8 @@ module tb_esn_sensor;
   task automatic test_reset();
     longint unsigned word;
     int unsigned delay;
+    int aimed;
+    int offset;
     program_binner();
     enable_binner();
     if (esn_sensor_stream(stream_spec, seed) != 0) tb_error("bad stream spec");
@@ -869,7 +1279,7 @@ module tb_esn_sensor;
         wait (!stream_busy);
         stream_abandon = 1'b0;
         wait_reset_exit();
-        void'(esn_sensor_stream_next(word, delay));
+        void'(esn_sensor_stream_next(word, delay, aimed, offset));
         fork
           present_word(word);
           begin
@@ -942,6 +1352,274 @@ module tb_esn_sensor;
     check_binner_idle("after the race");
   endtask
 
+  // Enable written while the binner's own chain runs, to the state after enable
+  task automatic enable_while_running();
+    logic [31:0] status;
+    int unsigned waited = 0;
+    bus_write(RegBinCtrl, BinEnable);
+    esn_sensor_enable(window);
+    last_accept_cycle = cycle;
+    do begin
+      bus_read(RegBinStatus, status);
+      waited += 8;
+    end while ((status & BinSweeping) != 0 && waited < SweepLimit);
+    if ((status & BinSweeping) != 0) tb_error("BIN_STATUS.SWEEPING still set after the sweep time");
+  endtask
+
+  // A set whose chain has done no layer yet is full, whatever ENABLE does
+  task automatic check_running_set(input string what, input logic [31:0] must_be_clear);
+    logic [31:0] status;
+    logic [31:0] layers;
+    int unsigned set = running_chain;
+    bit running = chain_running;
+    bus_read(RegBinStatus, status);
+    bus_read(RegLayersDone, layers);
+    if ((status & must_be_clear) != 0)
+      tb_error($sformatf("BIN_STATUS 0x%08x %s, expected bits 0x%08x clear", status, what, must_be_clear));
+    if (running && chain_running && layers == 0 && (status & (BinSet0Full << set)) == 0)
+      tb_error($sformatf("BIN_STATUS 0x%08x %s: set %0d released before its chain did a layer", status, what, set));
+    $display("[%0d] BIN_STATUS 0x%08x %s, LAYERS_DONE %0d", cycle, status, what, layers);
+  endtask
+
+  // Disable while a binner chain runs, then enable while the next one runs. Neither touches the
+  // running chain, and its set stays full until the chain releases it.
+  task automatic test_enable_running();
+    logic [31:0] status;
+    program_binner();
+    enable_binner();
+    if (esn_sensor_stream(stream_spec, seed) != 0) tb_error("bad stream spec");
+    fork
+      drive_stream();
+      begin
+        wait (chain_running && running_chain != ApbChain);
+        drain_stream();
+        if (!chain_running) tb_error("the chain ended before the disable");
+        bus_write(RegBinCtrl, '0);
+        esn_sensor_discard();
+        esn_sensor_packets_only(1 - running_chain);
+        repeat (2) @(posedge clk_i);
+        if (aer_tready) tb_error("s_axis_aer_tready high after ENABLE was cleared");
+        check_running_set("after the disable", BinTimestep | BinFillingSet | BinHeld);
+        wait (!chain_running);
+        repeat (SettleCycles) @(posedge clk_i);
+        bus_expect(RegBinStatus, '0, '1, "BIN_STATUS once the chain has released its set");
+        check_binner_idle("after the disable", 1'b0);
+
+        enable_binner();
+        stream_pause = 1'b0;
+        wait (chain_running && running_chain != ApbChain && !stream_pause);
+        drain_stream();
+        if (!chain_running) tb_error("the chain ended before the enable");
+        bus_write(RegBinCtrl, '0);
+        esn_sensor_discard();
+        esn_sensor_packets_only(1 - running_chain);
+        enable_while_running();
+        check_running_set("after the enable", BinTimestep | BinFillingSet | BinHeld);
+        if (!chain_running) tb_error("the chain ended before the enable was checked");
+        stream_pause = 1'b0;
+      end
+    join
+    close_inference();
+    wait_chains_done();
+    check_binner_idle("after the enable");
+  endtask
+
+  // SLVERR on the scan of the last region of an inference while the chain of the one before
+  // runs. The chain stops with AXI_WRITE at the scan's burst, and the binner is flushed.
+  task automatic test_scan_error_running();
+    int unsigned timesteps = (esn_sensor_setting(RegBinShape) >> 16 & 'h1F) + 1;
+    program_binner();
+    enable_binner();
+    run_stream(stream_spec, seed);
+    close_inference();
+    wait (chain_running);
+    if (running_chain != 0) tb_error("the first chain does not read set 0");
+    esn_sensor_region_fault(1, timesteps - 1, RespSlverr);
+    u_memory.clear_errors();
+    stopped_code = ErrAxiWrite;
+    stopped_layers_expected = -1;
+    stopped_chain_due = 1'b1;
+    esn_sensor_chain_stopped(ErrAxiWrite, 0);
+    run_stream(second_stream_spec, seed + 1);
+    if (esn_sensor_window_status() != ((timesteps - 1) << 8 | 1 << 16))
+      tb_error("the second stream did not stay in one inference up to its last window");
+    close_inference();
+    wait (!chain_running);
+    esn_sensor_discard();
+    esn_sensor_region_fault(0, 0, 0);
+    if (!u_memory.error_seen || !u_memory.error_is_write) tb_error("no scan write met the fault while the chain ran");
+    wait (!stopped_chain_due);
+    enable_binner_after_flush();
+
+    run_stream(stream_spec, seed + 2);
+    close_inference();
+    wait_chains_done();
+    check_binner_idle("after the faulty scan");
+  endtask
+
+  // SLVERR on the first beat of the class-count read-back of a binner chain
+  task automatic test_class_read_error();
+    int known;
+    program_binner();
+    enable_binner();
+    run_stream(stream_spec, seed);
+    close_inference();
+    wait (chain_running);
+    esn_sensor_count_fault(running_chain, RespSlverr);
+    u_memory.clear_errors();
+    stopped_code = ErrAxiRead;
+    stopped_layers_expected = int'(esn_sensor_expect_reg(RegLayersDone, known));
+    stopped_chain_due = 1'b1;
+    esn_sensor_chain_stopped(ErrAxiRead, 1);
+    wait (!chain_running);
+    esn_sensor_discard();
+    esn_sensor_region_fault(0, 0, 0);
+    if (!u_memory.error_seen || u_memory.error_is_write) tb_error("no count read met the fault");
+    wait (!stopped_chain_due);
+    $display("[%0d] %0d class words taken before the read error", cycle, class_words.size());
+    enable_binner_after_flush();
+
+    run_stream(second_stream_spec, seed + 1);
+    close_inference();
+    wait_chains_done();
+    check_binner_idle("after the read error");
+  endtask
+
+  // ABORT while the scan of a 128-row window has started writing, so that its bitmap is still
+  // being read, then windows on both bitmaps again
+  task automatic test_abort_scan();
+    int unsigned writes_before;
+    int known;
+    program_binner();
+    enable_binner();
+    run_stream(stream_spec, seed);
+    close_inference();
+    wait (chain_running);
+    if (running_chain != 0) tb_error("the first chain does not read set 0");
+    writes_before = set_writes[1];
+    run_stream(second_stream_spec, seed + 1);
+    if (esn_sensor_expect_reg(RegBinWindows, known) != 1) tb_error("the second stream went past its window");
+    close_inference();
+    while (set_writes[1] == writes_before && chain_running) @(posedge clk_i);
+    if (!chain_running) begin
+      tb_error("the chain ended before the scan of set 1 wrote");
+    end else begin
+      stopped_code = ErrAborted;
+      stopped_layers_expected = -1;
+      stopped_chain_due = 1'b1;
+      esn_sensor_chain_stopped(ErrAborted, 0);
+      bus_write(RegCtrl, CtrlAbort);
+      esn_sensor_discard();
+      $display("[%0d] ABORT after %0d write bursts of the scan", cycle, set_writes[1] - writes_before);
+      wait (!stopped_chain_due);
+      enable_binner_after_flush();
+    end
+    for (int unsigned run = 0; run < 2; run++) begin
+      run_stream(stream_spec, seed + 2 + run);
+      close_inference();
+    end
+    wait_chains_done();
+    check_binner_idle("after the abort");
+  endtask
+
+  // Counters and BIN_STATUS against the model while the stream and the chains run. The stream
+  // stops for the reads until no word waits, so that the model and the block have binned the same
+  // words. BIN_STARTS is compared only while no start can be on its way.
+  task automatic watch_binner_counters();
+    logic [31:0] value;
+    logic [31:0] expected;
+    longint unsigned next_check = status_every;
+    int known;
+    bit settled;
+    while (status_watch) begin
+      @(posedge clk_i);
+      if (words_accepted < next_check) continue;
+      next_check = words_accepted + status_every;
+      drain_stream();
+      repeat (16) @(posedge clk_i);
+      for (int unsigned offset = RegBinEvents; offset <= RegBinStarts; offset += 4) begin
+        settled = chain_running || esn_sensor_pending() == 0;
+        bus_read(offset, value);
+        settled &= chain_running || esn_sensor_pending() == 0;
+        expected = esn_sensor_expect_reg(offset, known);
+        if (offset == RegBinStarts && !settled) continue;
+        if (value != expected)
+          tb_error($sformatf("while the stream runs: register 0x%03x reads %0d, the model expects %0d", offset,
+                             value, expected));
+      end
+      bus_read(RegBinStatus, value);
+      expected = esn_sensor_window_status();
+      if ((value & (BinSweeping | BinHeld | BinTimestep | BinFillingSet)) != expected)
+        tb_error($sformatf("while the stream runs: BIN_STATUS 0x%08x, the model expects t and set 0x%08x", value,
+                           expected));
+      if (esn_sensor_pending() != 0 && (value & (BinSet0Full | BinSet1Full)) == 0)
+        tb_error($sformatf("BIN_STATUS 0x%08x with an inference waiting for its chain", value));
+      status_polls++;
+      stream_pause = 1'b0;
+    end
+  endtask
+
+  // Register accesses against the cycle in which a binner chain ends. The chain ends when its
+  // last class word is taken, which the sink releases at a chosen edge, and each trial reads
+  // RES_CHAINS or clears RESULT a few cycles before, in or after that cycle. RESULT is left set
+  // after every end, so that an end before the clear sets OVERRUN.
+  task automatic test_result_race();
+    logic [31:0] value;
+    int unsigned same_cycle_reads = 0;
+    int unsigned same_cycle_writes = 0;
+    longint unsigned access;
+    result_state_t seen;
+    program_binner();
+    enable_binner();
+    keep_result = 1'b1;
+    class_hold_last = 1'b1;
+    for (int trial = 0; trial < 12; trial++) begin
+      bit clear = trial % 2 == 1;
+      int offset = trial / 2 - 2;
+      class_release = 1'b0;
+      run_stream(second_stream_spec, seed + 10 + 32'(trial));
+      close_inference();
+      do @(posedge clk_i);
+      while (!(cls_tvalid && !cls_tready && class_words.size() + 1 == esn_sensor_class_words()));
+      apb_lock.get(1);
+      fork
+        begin
+          repeat (4) @(posedge clk_i);
+          #(DriveSkew);
+          class_release = 1'b1;
+        end
+        begin
+          repeat (4 + offset) @(posedge clk_i);
+          if (clear) reg_write(RegIrqStatus, IrqResult);
+          else reg_read(RegResChains, value);
+          access = apb_first_access;
+        end
+      join
+      apb_lock.put(1);
+      wait (!chain_running);
+      repeat (2) @(posedge clk_i);
+      if (clear) begin
+        $display("[%0d] RESULT cleared at the end of cycle %0d, the chain ended in cycle %0d", cycle, access + 1,
+                 last_end_cycle);
+        if (access + 1 == last_end_cycle) same_cycle_writes++;
+      end else begin
+        seen = result_seen(access);
+        $display("[%0d] RES_CHAINS read in cycle %0d: %0d, the chain ended in cycle %0d", cycle, access, value,
+                 last_end_cycle);
+        if (access == last_end_cycle) same_cycle_reads++;
+        if (value != seen.chains)
+          tb_error($sformatf("RES_CHAINS read in cycle %0d reads %0d, expected %0d with the chain end in cycle %0d",
+                             access, value, seen.chains, last_end_cycle));
+      end
+      wait_chains_done();
+    end
+    class_hold_last = 1'b0;
+    keep_result = 1'b0;
+    if (same_cycle_reads == 0) tb_error("no result read began in the cycle of a chain end");
+    if (same_cycle_writes == 0) tb_error("no clear of RESULT took effect in the cycle of a chain end");
+    check_binner_idle("after the race");
+  endtask
+
   initial begin
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -970,6 +1648,17 @@ module tb_esn_sensor;
     chain_running = 1'b0;
     chain_end_cycle = 0;
     set_write_bursts = 0;
+    set_writes[0] = 0;
+    set_writes[1] = 0;
+    keep_result = 1'b0;
+    aimed_cycle = 0;
+    probes_done = 0;
+    results_compared = 0;
+    results_missed = 0;
+    stopped_code = ErrAborted;
+    stopped_layers_expected = -1;
+    apb_first_access = 0;
+    start_write_cycle = 0;
 
     // Plusargs
     if (!$value$plusargs("test=%s", test_kind)) test_kind = "stream";
@@ -986,6 +1675,9 @@ module tb_esn_sensor;
     if (!$value$plusargs("held=%d", expect_held)) expect_held = 1'b0;
     if (!$value$plusargs("wrap=%d", expect_wrap)) expect_wrap = 1'b0;
     if (!$value$plusargs("abort_class=%d", abort_in_class)) abort_in_class = 1'b0;
+    if (!$value$plusargs("results=%d", check_results)) check_results = 1'b1;
+    if (!$value$plusargs("probe=%d", probe_windows)) probe_windows = 1'b0;
+    if (!$value$plusargs("status_every=%d", status_every)) status_every = 0;
 
     if (esn_sensor_build(chain_spec, seed) != 0) begin
       tb_error($sformatf("scenario build failed for \"%s\"", chain_spec));
@@ -1018,6 +1710,11 @@ module tb_esn_sensor;
       "race":   test_start_race();
       "scan_error": test_scan_error();
       "reenable": test_reenable();
+      "enable_running": test_enable_running();
+      "scan_error_running": test_scan_error_running();
+      "class_error": test_class_read_error();
+      "abort_scan": test_abort_scan();
+      "result_race": test_result_race();
       default:  tb_error($sformatf("unknown test kind %s", test_kind));
     endcase
     if (apb_off_timing != 0)
