@@ -43,10 +43,18 @@ stride 2 see 0 to 3 events, and several stride-2 layers with ``wo`` of 7 or
 from a fresh map, with a low threshold that keeps both layers spiking.
 
 The testbench also fails any read burst that touches data a chain must not
-read: the input, weights, masks or row pointer tables of a layer whose
-descriptor fails its checks, or of any layer after the one where the chain
-ends or stops. A layer's input is its own input region for layer 0 and the
-previous layer's output regions after it.
+read. A layer reads its descriptor, input, weights, masks and row pointer
+tables, and its input is its own input region for layer 0 and the previous
+layer's output regions after it. Nothing of a layer after the one where the
+chain ends may be read. A chain that stops may have read the next layer's
+descriptor, and that layer's tables, masks and weights too when its
+descriptor passes its checks, but never its input. A layer whose descriptor
+fails is read no further than the descriptor. Descriptor reads are checked
+like the others, and reads outside every structure the scenario allocated
+are not checked. A layer's first read of its input must also wait until
+every write burst of the layer before has its response, and the testbench
+fails a read of the previous layer's output regions issued while a write is
+still open.
 
 The table lists each case the requirements name and the tests that run it,
 with what their logs show.
@@ -213,6 +221,50 @@ with what their logs show.
      - ``test-top``, ``test-top-long``
      - The three ``top_review_*`` tests run their case as the review states
        it
+   * - Two layers that differ in input and output codeword width, membrane
+       base, leak, threshold and reset mode
+     - ``top_layer_change``
+     - ``test-top``
+     - The second layer's descriptor, tables, masks and weights can be read
+       while the first drains, and its settings must not reach the first
+   * - A failing descriptor on layer 1
+     - ``top_next_desc``
+     - ``test-top``
+     - ``thresh``, ``cout``, ``shape`` and ``align`` on layer 1:
+       ``LAYERS_DONE`` is 1, the error and address are layer 1's, and only
+       its descriptor is read
+   * - SLVERR and DECERR on layer 1's row pointer table, masks and weights
+     - ``top_next_read_err``
+     - ``test-top``
+     - Layer 0 completes and is counted, then the chain stops with
+       ``AXI_READ`` at the erroring burst
+   * - A bad row pointer table on layer 1
+     - ``top_next_masktable``
+     - ``test-top``
+     - Decreasing entries and a row with more than ``W_out`` entries, after
+       layer 0 completed
+   * - Abort while the next layer loads
+     - ``top_abort_next``
+     - ``test-top``
+     - ``ABORT`` 30 cycles after the first read of layer 1's descriptor,
+       memory of the finished layer, then the chain again
+   * - A first tile of 10 rows and 250 mask entries
+     - ``top_first_tile``
+     - ``test-top``
+     - 25 entries in every output row (``rowentries``), at stride 1 and 2
+   * - Decoders of one pair fed very unevenly
+     - ``top_decoder_queue``
+     - ``test-top``
+     - ``k = 1``, ``W = 16``, one 32-row tile, channel 0 spiking in every
+       row and channel 5 of the same block only in row 31, both present in
+       the weight block (``fill``, ``lone``, ``present``)
+   * - A full S-Buffer ring
+     - ``top_ring_private``
+     - ``test-top-long``
+     - 128-column windows at 8 bits and 50% density, about 1,040 beats each
+       against the 2,560-beat ring. The stimulus is shaped from the ring
+       size. Whether a decoder then takes a row of an item's last pair as
+       private cannot be seen at the ports.
    * - Performance targets
      - ``perf_target``, ``perf_skew``; ``perf_target_w8``
      - ``test-top``, ``test-top-long``
@@ -238,6 +290,13 @@ SPU cycle spent waiting for a weight block, and ``perf_target_w8`` reaches
 0.278 of the peak with the decoders starved on S-Buffer reads in 1.3% of SPU
 cycles (0.2% at 4 bits in ``perf_target``).
 
+The table predates the seven tests added to ``make test-top`` for the
+next-layer reads (``top_layer_change`` to ``top_decoder_queue``) and
+``top_ring_private`` in the long list. Those seven passed when run on their
+own, as did ``top_regs``, ``top_smoke``, ``top_shapes``, ``top_k1`` to
+``top_k5``, ``top_err_desc`` and ``top_err_masktable`` with the new read
+check. The whole list has not been run again since the read check changed.
+
 A layer is streamed when its weights do not stay resident for a pass
 (``ceil(C_in / 16) * k^2`` above 128), for example ``C_in = 48`` with a 7 x 7
 kernel. Failing tests stay in their list and are named in ``TB_KNOWN_FAIL``
@@ -254,26 +313,48 @@ order and predicts the windows, the input regions of each set, the order of
 the chain starts and the binner counters. At each chain start the regions of
 the set it reads are compared with the model, and the layer model is run on
 them. When the chain ends, the whole memory outside the two sets, the class
-words on ``m_axis_cls`` (count, values and ``tlast``) and the chain's
-registers are compared. A start clears the chain's registers, so each of
-them is compared only when a ``STATUS`` read after it still shows ``BUSY``
-low. A pending request is served as soon as the block is idle, so the
-registers of a chain that ends with a request pending cannot be read at all.
-They are compared for the chains that end with none pending, which include
-the last chain of every test.
+words on ``m_axis_cls`` (count, values and ``tlast``) and the chain's result
+registers (0x140 to 0x17F) are compared. The result block is read between
+two reads of ``RES_CHAINS`` after every chain end, the flush from idle after
+a scan's write error included, and every field that the model predicts is
+compared with it. Where the model leaves a value open (the counts of a
+stopped chain, ``ERR_ADDR`` of an AXI error, ``CYCLES``), the live register
+read before any later start, the erroring burst or the start and end cycles
+stand in. ``CYCLES`` of a chain started over APB is exact, and that of a
+binner chain lies between the cycles from its first descriptor read and
+from the previous chain end. The live registers are still compared as
+before where a ``STATUS`` read after them shows ``BUSY`` low.
+
+The testbench follows ``RES_CHAINS``, ``IRQ_STATUS.RESULT`` and ``OVERRUN``
+and ``RES_ERROR`` cycle by cycle from the chain ends (the first cycle with
+``irq_o`` high) and the APB writes (at the end of their ``pready`` cycle),
+and checks every read of them against that state at its first access cycle.
+``sensor_result_race`` places reads of ``RES_CHAINS`` and clears of
+``RESULT`` from two cycles before to three cycles after the end of a chain,
+which it sets by releasing the last class word, and fails unless a read
+began and a clear took effect in the end cycle itself. ``RESULT`` is left
+set after every end there, so an end before the clear sets ``OVERRUN``.
+
 When the stream and every chain have ended, ``BIN_EVENTS``, ``BIN_BACKWARD``,
 ``BIN_RANGE``, ``BIN_WINDOWS``, ``BIN_STARTS`` and ``BIN_STATUS`` are
-compared with the model.
+compared with the model. ``sensor_counters_live`` also compares them every
+40 words while chains run. The stream stops for the reads until no word
+waits, ``BIN_STARTS`` is skipped while a start may be on its way, and a
+waiting inference must show a full set.
 
 The regions of a set are compared beat by beat over the whole region
 (``D + H * L_max`` beats), except after a scan that outlived a disable. The
 model does not follow such a scan, so the next check of its set compares only
 the directory and the packets it points to.
 
-The idle timeout is modelled at the level of words: the model closes the
-window four cycles after ``BIN_IDLE`` has passed with no word, and a test
-fails if a word is taken within four cycles of the timeout, where the side
-it falls on cannot be told.
+The model states the cycle in which the idle timeout closes the window,
+``c + 1 + BIN_IDLE`` for a last word taken in cycle ``c``. The testbench
+closes the model's window in that cycle unless a word is taken in it, and a
+word taken in the closing cycle is binned in the window. Stream words can be
+aimed at a cycle relative to the close (``edge`` and ``edges`` in the stream
+spec), and the testbench fails a word taken in any other cycle. The model
+assumes that the open window has its bitmap and that no word is held, which
+the idle tests keep true with long windows and short chains.
 
 Chains are three copies of one generated chain. Chains 0 and 1 read sets 0
 and 1, and chain 2 is started over APB on its own input. The first layer has
@@ -284,6 +365,19 @@ machine, ``make test-sensor`` took 4.2 minutes after the build for its 17
 tests, and 7.8 minutes for 16 of them at a load average of about 20.
 ``sensor_backpressure`` (163,000 cycles) is the longest test.
 ``make test-sensor-long`` took 9.9 minutes, most of it in ``sensor_many``.
+
+The result registers are not yet in the ``esn_sensor`` RTL of this branch, so
+every sensor test fails at its first chain end, where the reads of 0x140 to
+0x17F answer with ``pslverr`` and ``RES_CHAINS`` reads zero. All of them are
+listed in ``TB_SENSOR_KNOWN_FAIL`` for that reason. The plusarg
+``+results=0`` leaves the result registers unread, so that the rest of a
+test can be run against the RTL of this branch. Run that way,
+``sensor_enable_running``, ``sensor_scan_error_running``,
+``sensor_class_error`` and ``sensor_abort_scan`` passed. ``sensor_idle_edges``
+and ``sensor_idle_close`` failed on the closing cycle of the idle timeout
+(see the known failures in ``dv/tb/sensor.mk``), and
+``sensor_counters_live`` failed once on a read taken before a waiting word
+had been judged, which the testbench now waits for.
 
 ============================  ======================================  ==========================
 Item                          Test and what it checks                 Make target
@@ -308,9 +402,12 @@ Still scene, no markers       ``sensor_still_idle`` (``BIN_IDLE``     ``make tes
                               3,000 cycles, pauses of 9,000 cycles,
                               a 1 s window that time never closes)
 Idle timeout near its edge    ``sensor_idle_edges``: ``BIN_IDLE``     ``make test-sensor``
-                              1,000 cycles, pauses of 995 cycles
-                              that must not close the window, then
-                              of 1,005 cycles that must
+                              1,000 cycles, words taken one cycle
+                              before and one cycle after the
+                              closing cycle;
+                              ``sensor_idle_close``: words taken in
+                              the closing cycle and one cycle after
+                              it
 Windows shorter than a chain  ``sensor_backpressure`` (20 us          ``make test-sensor``;
                               windows, words back to back, jumps      ``make test-sensor-long``
                               over 1 to 3 windows), fails unless
@@ -342,7 +439,8 @@ Binner settings               ``sensor_enable``: reset values of      ``make tes
                               in mid-window, enable again
 Counters and status           every test, after the stream and after  ``make test-sensor``
                               disable, abort, reset and the scan
-                              error
+                              error; ``sensor_counters_live`` every
+                              40 words while chains run
 Enable during a scan          ``sensor_reenable``: disable and        ``make test-sensor``
                               enable again while the scan of a
                               128-row window runs, fails unless the
@@ -355,6 +453,28 @@ Write error on a scan         ``sensor_scan_error``: SLVERR on the    ``make tes
                               ``ERR_ADDR`` and ``IRQ_STATUS`` of the
                               flush from idle, no chain from the
                               faulty set, then the stream again
+Enable and disable while the  ``sensor_enable_running``: disable     ``make test-sensor``
+binner's chain runs           while a binner chain runs (the chain
+                              ends normally, its set stays full
+                              until it has done a layer), then
+                              disable and enable while the next
+                              runs, then the stream again
+Write error on a scan while   ``sensor_scan_error_running``: SLVERR   ``make test-sensor``
+a chain runs                  on the last region of set 1 while
+                              chain 0 runs. The chain stops with
+                              ``AXI_WRITE`` at the scan's burst and
+                              the binner is flushed.
+Read error on the class       ``sensor_class_error``: SLVERR on the   ``make test-sensor``
+counts                        first count beat. ``AXI_READ`` at that
+                              burst, every layer counted, memory as
+                              the model wrote it, no ``tlast``
+Flush while a scan reads      ``sensor_abort_scan``: ``ABORT`` at     ``make test-sensor``
+                              the first write burst of a 128-row
+                              scan while a chain runs, then two
+                              inferences whose regions show no bit
+                              of the stopped scan
+Result registers against the  ``sensor_result_race`` (above)         ``make test-sensor``
+end cycle
 ``START`` against a request   ``sensor_race``: a set fills while an   ``make test-sensor``
                               APB chain runs, and ``START`` at seven
                               offsets around the last class word
