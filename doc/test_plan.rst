@@ -374,10 +374,11 @@ listed in ``TB_SENSOR_KNOWN_FAIL`` for that reason. The plusarg
 test can be run against the RTL of this branch. Run that way,
 ``sensor_enable_running``, ``sensor_scan_error_running``,
 ``sensor_class_error`` and ``sensor_abort_scan`` passed. ``sensor_idle_edges``
-and ``sensor_idle_close`` failed on the closing cycle of the idle timeout
-(see the known failures in ``dv/tb/sensor.mk``), and
+and ``sensor_idle_close`` failed on the words around the closing cycle of the
+idle timeout (see the known failures in ``dv/tb/sensor.mk``), and
 ``sensor_counters_live`` failed once on a read taken before a waiting word
-had been judged, which the testbench now waits for.
+had been judged. The testbench now waits 16 cycles more before it looks for
+a held word, and that change has not been run yet.
 
 ============================  ======================================  ==========================
 Item                          Test and what it checks                 Make target
