@@ -170,7 +170,9 @@ module esn_bind;
       .inflight_i                (inflight)
   );
 
-  bind esn_neuron esn_neuron_chk u_neuron_chk (
+  bind esn_neuron esn_neuron_chk #(
+      .MembraneDepth(MembraneDepth)
+  ) u_neuron_chk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .core_all_clear_i(core_all_clear_i),
@@ -195,7 +197,8 @@ module esn_bind;
       .req_i({neuron_dma_count_req_o, neuron_dma_membrane_req_o}),
       .data_valid_i({neuron_dma_count_data_valid_o, neuron_dma_membrane_data_valid_o}),
       .data_ready_i({dma_neuron_count_data_ready_i, dma_neuron_membrane_data_ready_i}),
-      .data_i({neuron_dma_count_data_o, neuron_dma_membrane_data_o})
+      .data_i({neuron_dma_count_data_o, neuron_dma_membrane_data_o}),
+      .membrane_count_i(8'(membrane_count_q))
   );
 
   bind esn_gap_encoder esn_gap_encoder_chk u_gap_encoder_chk (

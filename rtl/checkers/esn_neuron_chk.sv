@@ -1,7 +1,9 @@
 // Checks on the neuron unit: membrane hazards, timestep order, output handshakes
 module esn_neuron_chk
   import esn_pkg::*;
-(
+#(
+    parameter int unsigned MembraneDepth = 32
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           core_all_clear_i,
@@ -22,8 +24,15 @@ module esn_neuron_chk
     input dma_req_t   [              1:0] req_i,
     input logic       [              1:0] data_valid_i,
     input logic       [              1:0] data_ready_i,
-    input dma_wdata_t [              1:0] data_i
+    input dma_wdata_t [              1:0] data_i,
+    // Final membrane queue
+    input logic       [              7:0] membrane_count_i
 );
+
+  membrane_queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(membrane_count_i) <= int'(MembraneDepth))
+  else $error("final membrane queue holds %0d entries of %0d", membrane_count_i, MembraneDepth);
 
   int unsigned pending_writes[MaxTileEntries];
   int last_timestep[MaxTileEntries];
