@@ -468,16 +468,16 @@ several times, so a row whose build was killed was run again.
 ==========================  =====  ==========================================
 Result                      Rows   Notes
 ==========================  =====  ==========================================
-Killed by its test          80     m08 after the broadcast check of
+Killed by its test          81     m08 after the broadcast check of
                                    ``tb_fetch``; m83, m96 and m99 after the
                                    checks below
 Proved equivalent           5      m23, m26, m61, m84 and m102
 Waived                      2      m18 and m30, each with its reason in the
                                    table
 Survived, not proved        3      m52, m103 and m104, outside CI
-Not run                     11     m89 to m94, m107 and m108 (top-level
-                                   tests); m68, m73 and m95, whose builds
-                                   were stopped for want of memory twice
+Not run                     10     m89 to m94, m107 and m108 (top-level
+                                   tests); m68 and m73, whose builds were
+                                   stopped for want of memory three times
 ==========================  =====  ==========================================
 
 Three new checks were added to kill survivors. ``tb_binner`` now reads the
