@@ -522,14 +522,16 @@ and summarized by the same script). The ``encoder``, ``fetch``, ``fifo`` and
 ``launch`` unit builds were stopped the same way and were run again into the
 same folder. A unit with no line point is wiring or a package, and a unit
 with no point at all was not simulated by any unit testbench and fails the
-summary. They are the fetch units, ``esn_wfetch``, ``esn_im2col``,
-``esn_spu`` (their unit runs had not ended), and ``esn_group``,
-``esn_core``, ``esn_mem``, ``esn_sensor`` and ``esn_sync_reset``, which only
-the top-level testbenches compile.
+summary. They are ``esn_im2col`` and ``esn_spu`` (the ``spu`` unit run
+had not ended), and ``esn_group``, ``esn_core``, ``esn_mem``,
+``esn_sensor`` and ``esn_sync_reset``, which only the top-level
+testbenches compile. In all, 37 units passed and 15 failed.
 
 ===========================  =====  ======  ========  ==========================
 Unit                         Lines  Line %  Toggle %  Lines left uncovered
 ===========================  =====  ======  ========  ==========================
+``esn_wfetch``               63     82.5    96.3      81, 89, 176, 194-196,
+                                                      223-224, 276-277, 302
 ``esn_mask_filter``          114    81.6    99.4      69-71, 107-110, 134,
                                                       248-250, 272-275, 307-308,
                                                       373-374, 412-413
