@@ -477,7 +477,7 @@ Waived                      2      m18 and m30, each with its reason in the
 Survived, not proved        3      m52, m103 and m104, outside CI
 Not run                     10     m89 to m94, m107 and m108 (top-level
                                    tests); m68 and m73, whose builds were
-                                   stopped for want of memory three times
+                                   stopped for want of memory four times
 ==========================  =====  ==========================================
 
 Three new checks were added to kill survivors. ``tb_binner`` now reads the
