@@ -516,7 +516,7 @@ data files.
 The top-level part of the first run of ``make coverage`` did not complete.
 The shared machine ran out of memory, and the ``esn_mem`` testbench build
 with coverage was stopped by a signal in Verilator's conversion. The
-``esn_sensor`` build was still compiling when we had to stop, so the figures
+``esn_sensor`` build was still compiling when the run was stopped, so the figures
 below come from the unit testbenches alone (``build/coverage/data``, merged
 and summarized by the same script). The ``encoder``, ``fetch``, ``fifo`` and
 ``launch`` unit builds were stopped the same way and were run again into the
@@ -632,7 +632,7 @@ The cover modules compile with both tops: a Verilator lint of ``esn_sensor``
 with every checker and cover module read in passed, and both top-level
 testbenches pick up ``esn_cover_bind.sv`` from ``rtl/checkers``. No hit count
 has been printed yet, because neither top-level list has run with them on
-this machine (see above), so no point is shown hit so far, including the
+the shared machine (see above), so no point is shown hit so far, including the
 three that the table above used to argue from the stimulus only.
 ``make cover-report`` after a run of ``make test`` prints them.
 
