@@ -628,8 +628,9 @@ run only when every test named for it ran, unless its note starts with
        (``esn_gap_decoder_cover``)
      - Stage 4 of every gap decoder
 
-The cover modules compile with both tops: a Verilator lint of ``esn_sensor``
-with every checker and cover module read in passed, and both top-level
+The cover modules compile: a Verilator lint of ``esn_sensor`` with the cover
+modules and their bindings read in passed, and the last version of
+``esn_core_cover`` was linted on its own. Both top-level
 testbenches pick up ``esn_cover_bind.sv`` from ``rtl/checkers``. No hit count
 has been printed yet, because neither top-level list has run with them on
 the shared machine (see above), so no point is shown hit so far, including the
