@@ -609,16 +609,16 @@ several times, so a row whose build was killed was run again.
 ==========================  =====  ==========================================
 Result                      Rows   Notes
 ==========================  =====  ==========================================
-Killed by its test          80     m08 after the broadcast check of
+Killed by its test          81     m08 after the broadcast check of
                                    ``tb_fetch``; m83, m96 and m99 after the
                                    checks below
 Proved equivalent           5      m23, m26, m61, m84 and m102
 Waived                      2      m18 and m30, each with its reason in the
                                    table
 Survived, not proved        3      m52, m103 and m104, outside CI
-Not run                     11     m89 to m94, m107 and m108 (top-level
-                                   tests); m68, m73 and m95, whose builds
-                                   were stopped for want of memory twice
+Not run                     10     m89 to m94, m107 and m108 (top-level
+                                   tests); m68 and m73, whose builds were
+                                   stopped for want of memory four times
 ==========================  =====  ==========================================
 
 Three new checks were added to kill survivors. ``tb_binner`` now reads the
@@ -657,20 +657,22 @@ data files.
 The top-level part of the first run of ``make coverage`` did not complete.
 The shared machine ran out of memory, and the ``esn_mem`` testbench build
 with coverage was stopped by a signal in Verilator's conversion. The
-``esn_sensor`` build was still compiling when we had to stop, so the figures
+``esn_sensor`` build was still compiling when the run was stopped, so the figures
 below come from the unit testbenches alone (``build/coverage/data``, merged
 and summarized by the same script). The ``encoder``, ``fetch``, ``fifo`` and
 ``launch`` unit builds were stopped the same way and were run again into the
 same folder. A unit with no line point is wiring or a package, and a unit
 with no point at all was not simulated by any unit testbench and fails the
-summary. They are the fetch units, ``esn_wfetch``, ``esn_im2col``,
-``esn_spu`` (their unit runs had not ended), and ``esn_group``,
-``esn_core``, ``esn_mem``, ``esn_sensor`` and ``esn_sync_reset``, which only
-the top-level testbenches compile.
+summary. They are ``esn_im2col`` and ``esn_spu`` (the ``spu`` unit run
+had not ended), and ``esn_group``, ``esn_core``, ``esn_mem``,
+``esn_sensor`` and ``esn_sync_reset``, which only the top-level
+testbenches compile. In all, 37 units passed and 15 failed.
 
 ===========================  =====  ======  ========  ==========================
 Unit                         Lines  Line %  Toggle %  Lines left uncovered
 ===========================  =====  ======  ========  ==========================
+``esn_wfetch``               63     82.5    96.3      81, 89, 176, 194-196,
+                                                      223-224, 276-277, 302
 ``esn_mask_filter``          114    81.6    99.4      69-71, 107-110, 134,
                                                       248-250, 272-275, 307-308,
                                                       373-374, 412-413
@@ -767,11 +769,12 @@ run only when every test named for it ran, unless its note starts with
        (``esn_gap_decoder_cover``)
      - Stage 4 of every gap decoder
 
-The cover modules compile with both tops: a Verilator lint of ``esn_sensor``
-with every checker and cover module read in passed, and both top-level
+The cover modules compile: a Verilator lint of ``esn_sensor`` with the cover
+modules and their bindings read in passed, and the last version of
+``esn_core_cover`` was linted on its own. Both top-level
 testbenches pick up ``esn_cover_bind.sv`` from ``rtl/checkers``. No hit count
 has been printed yet, because neither top-level list has run with them on
-this machine (see above), so no point is shown hit so far, including the
+the shared machine (see above), so no point is shown hit so far, including the
 three that the table above used to argue from the stimulus only.
 ``make cover-report`` after a run of ``make test`` prints them.
 
