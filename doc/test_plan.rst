@@ -384,6 +384,231 @@ checker modules it needs, so a unit runs the same checkers with the same
 connections as the full design. A bind whose target module is not compiled
 is ignored.
 
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``dv/formal/<harness>/<harness>.sby``
+through SymbiYosys. Each task has its own ``timeout``, and the target passes
+only when every task ends proved. A counterexample, an undecided result, a
+timeout or an error fails it, and the runner prints one line per task. A
+task in ``bmc`` mode would be printed as bounded with its depth and is never
+counted as proved. There are none at present.
+
+The harnesses drive the units at their ports, at four streams and two
+contexts. Every RAM is replaced by the stand-in
+``dv/formal/common/esn_ram_1r1w.sv``, which keeps one word at an address the
+harness chooses and returns free data from every other address. Every
+tracked position, word, stream and item is a register with a free initial
+value that never changes, so one proof covers every choice. The tracked lane
+of ``accum_lanes_sums`` is a parameter (lane 5), since the 16 lanes are one
+generate loop. The harnesses
+read a few internal names where a property or an induction helper needs
+them (the psum bank's write port and RAM instances, the stand-in's word and
+the sweep counter). A rename there stops elaboration, which fails the task.
+
+============================  ==================================================  ========================
+Task                          Property                                            Engine
+============================  ==================================================  ========================
+``launch_item``               An entry pushed into a decoder stream leaves in     ``abc pdr``
+                              exactly one launch event with that stream's bit,
+                              as the stream's next item in push order and with
+                              its own position, and not after its pair's
+                              ``pair_end``. The im2col output of that event is
+                              valid exactly when ``x + pad - kc`` is a
+                              non-negative, stride-aligned column below the
+                              output width, with that column. A second im2col
+                              is checked against the same definition over its
+                              whole input range.
+``launch_handshake``          Pops stay within the visible heads, the tag pops    ``abc pdr``
+                              only with every stream at ``end_of_pair``, a
+                              beat is ascending and held until taken, and the
+                              launch pops something when every stream shows a
+                              head, a tag is ready and the output has room.
+``mask_filter_hits``          The tracked event, at a tracked output position,    ``abc pdr``
+                              leaves exactly when that position has a mask
+                              entry since its slot's tile start, once, with
+                              the entry's ordinal, after every event that came
+                              before it and before every event that came after
+                              it.
+``accum_lanes_sums``          Every write of the tracked lane of the tracked      ``smtbmc yices``,
+                              (context, sub-bank, row) stores the saturating      k-induction, depth 20
+                              sum of the value stored before and the weights of
+                              the oldest hit not yet written, every hit is
+                              written within five cycles, no write comes
+                              without a hit, and a commit read returns the
+                              stored value with no hit pending.
+``accum_lanes_gating``        The tracked word's RAM is read and written only     ``smtbmc yices``,
+                              in the lanes of its mask, except by the zero        k-induction, depth 20
+                              sweep. This includes the commit's read and zero
+                              write, which use the entry's lanes.
+``commit_order_order``        Group 0's commit unit sends each context that has   ``abc pdr``
+                              its block exactly once, whole, framed by
+                              ``ctx_first`` and ``ctx_last``, in allocation
+                              order, and pulses ``commit_done`` only while its
+                              slot is offered and after the last beat.
+============================  ==================================================  ========================
+
+The lanes proofs compare against a saturating add written in the harness,
+not the package function. In ``accum_lanes_sums`` the reference value
+follows the writes, so the commit read check says that the value at commit
+is the saturated sum of the weights of every hit since the last commit, in
+issue order, with none lost (a hit not written within five cycles fails)
+and none added (a write without a hit fails). Back-to-back hits on one row
+and the forwarding paths are inside that, because the bundles are free in
+every cycle.
+
+Results
+~~~~~~~
+
+The results below are from one run of ``make formal`` with ``JOBS=2`` on
+the shared 8-core machine, with other builds running beside it (a load
+average near 30). Only one task is proved. The others did not finish within
+their time limits, so ``make formal`` fails and is not part of the test
+command.
+
+========================  =================  ===================================================
+Task                      Time limit         Result
+========================  =================  ===================================================
+``accum_lanes_gating``    600 s              proved by k-induction at depth 20 in 15 s
+``accum_lanes_sums``      1200 s             did not finish (the base case passed; the
+                                             induction step was still running)
+``launch_item``           600 s              did not finish
+``launch_handshake``      600 s              did not finish
+``mask_filter_hits``      600 s              failed: counterexample at step 18
+``commit_order_order``    600 s              did not finish; a k-induction run at depth 16
+                                             fails its induction step on unreachable states
+                                             (the harness's expected queue is not tied to the
+                                             scheduler's slot table), so the task needs helper
+                                             invariants before any engine can close it
+========================  =================  ===================================================
+
+The counterexample of ``mask_filter_hits`` has not been analysed to the end.
+In it, tile slot 1's last entry (ordinal 1) arrives in cycle 4 and slot 0's
+tile start in the same cycle, slot 0's entries follow in cycles 6 and 7, and
+slot 1's bundles start in cycle 6. The tracked event (slot 1, row 1, column
+12, whose entry with ordinal 0 came in cycle 2) enters in cycle 8 and never
+leaves, and an event that entered after it leaves in cycle 18. The harness
+lets a slot's events start two cycles after its last entry, which
+``microarchitecture.rst`` allows but the SPU never does (it waits more than
+twenty cycles). The harness had assumed a gap of three cycles at first, but
+that gap could not be added to ``esn_mask_filter_chk`` because
+``tb_mask_filter`` sends events sooner, so the assumption was removed. The
+trace is in ``build/formal/mask_filter_hits/engine_0/trace.vcd`` after
+``make formal FORMAL=mask_filter``.
+
+The whole run took 30 min 6 s of wall-clock time (10 min 13 s of CPU time),
+most of it in time limits running out. With every task proved it would be
+bounded by the longest task, but today ``make formal`` does not pass and
+should not join CI.
+
+How the parts make invariant 1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An input spike of a pair is a decoder FIFO entry. ``launch_item`` shows that
+it leaves the launch once, in its stream's order, as an event carrying its
+stream's column bit, and that im2col turns it into its output position or
+drops it exactly when the position lies outside the output map.
+``mask_filter_hits`` shows that the event then passes exactly when its
+output position is retained (has a mask entry) and carries that entry's
+ordinal, in order. The accumulator's issue stage then packs the passed
+events into bundles. That stage (``esn_accum_issue``: the event queue, the
+bundle packing and the split of an event with more than four columns) is in
+no proof. It is covered by ``tb_accum``, which compares every committed row
+against its own reference, and by the bundle-shape assertions of
+``esn_accum_chk``. ``accum_lanes_sums`` shows that the lanes add the weights
+of every bundle that reaches a (context, ordinal, lane) exactly once, with
+saturation, and that the commit read returns the sum and clears it.
+``commit_order_order`` then shows that the commit unit hands the contexts to
+the neuron unit in allocation order.
+
+Each part assumes something of its neighbours. Every assumption is either
+proved in the part next to it or checked by a concurrent assertion in a
+bound checker in every simulation, except where the table says otherwise.
+
+==================  ==========================================  ==========================================
+Part                Assumption                                  Where it is checked
+==================  ==========================================  ==========================================
+``launch``          Entries of a pair are strictly ascending    ``esn_launch_chk`` (``heads_ascending``,
+                    per stream, heads are shown as a prefix     ``head_valid_prefix``); the decoder
+                    and the decoder FIFOs do not overflow       FIFO by ``esn_fifo_chk``
+``launch``          The layer settings are fixed for a layer    Not asserted; the sequencer loads them
+                                                                only between layers
+``mask_filter``     Entries of a tile slot come after its       ``esn_mask_filter_chk``
+                    tile start with ordinals 0, 1, 2 ... in     (``entry_after_start``,
+                    ascending (row, col) order, and not in      ``entry_ordinal_in_order``,
+                    the cycle of the slot's tile start          ``entry_position_ascending``,
+                                                                ``no_start_with_entry``)
+``mask_filter``     A slot's tile start and entries come only   ``esn_mask_filter_chk``
+                    while the filter holds none of the slot's   (``tile_load_while_idle``)
+                    events, counted by pair ends
+``mask_filter``     The input bundle is held until taken        ``launch_handshake`` (the im2col stage is
+                                                                combinational); ``esn_mask_filter_chk``
+                                                                (``input_data_stable``)
+``mask_filter``     The column vector is payload: the harness   Not checked; read in the RTL, which only
+                    marks the tracked event with the two bits   stores and forwards the vector
+                    above the four streams
+``accum_lanes``     A bundle has at most four columns, a way    ``esn_accum_chk`` (``bundle_cols_fit``,
+                    only with the bundle, and no bundle or      ``ways_need_bundle``,
+                    commit during the sweep                     ``no_accumulate_in_sweep``,
+                                                                ``no_commit_in_sweep``)
+``accum_lanes``     A weight set is not issued again between    ``esn_accum_chk``
+                    its pair end and its release, and the       (``weight_set_in_range``,
+                    index is below three                        ``weight_set_not_reused``)
+``accum_lanes``     A weight set does not change while held     Not asserted; the issue stage writes a
+                                                                set only when fewer than three are held
+``accum_lanes``     A context gets no bundle after its          ``esn_accum_chk``
+                    ``ctx_end`` bundle until it has been        (``no_bundle_after_context_end``,
+                    committed, and its next allocation starts   ``bundle_after_commit_reads``)
+                    at least three cycles after its last
+                    commit read and eight after its last
+                    bundle
+``accum_lanes``     A commit read only after the context's      ``commit_bank_idle`` in
+                    ``done``                                    ``esn_accum_chk`` checks that no bundle
+                                                                of the context is in flight; the
+                                                                phase form fails in ``tb_accum``, whose
+                                                                commits do not wait for ``done``
+``accum_lanes``     One lane mask per (context, ordinal) for    ``esn_accum_chk``
+                    a whole allocation, on every bundle and     (``lane_masks_from_store``,
+                    on the commit read; the commit reads each   ``context_keeps_tile``,
+                    ordinal once                                ``commit_ordinals_ascending``); the
+                                                                commit read's lanes are not compared
+                                                                with the store, because ``tb_accum``
+                                                                commits with lanes of its own
+``commit_order``    The other groups' commit units finish       Proved for group 0's unit in the same
+                    only an offered slot                        task; ``esn_sched_chk``
+                                                                (``commit_done_only_when_offered``)
+``commit_order``    A tile's contexts are allocated in          ``esn_seq_chk``
+                    timestep order                              (``timesteps_allocated_in_order``)
+==================  ==========================================  ==========================================
+
+Reductions
+~~~~~~~~~~
+
+==========================  ====================================================================
+Harness                     Reduction
+==========================  ====================================================================
+``launch``                  Four streams, decoder FIFOs of four entries, positions drawn from
+                            3 bits (row 0, columns 0 to 7) for the tracked-item proof; the
+                            separate im2col check takes every position
+``mask_filter``             Four streams; tile rows 0 to 3 and columns 0 to 15; one tracked
+                            bitmap row in the RAM stand-in
+``accum_lanes``             Four streams and two contexts; one tracked lane (lane 5); one
+                            tracked word per RAM; weights of other lanes free in every cycle
+``commit_order``            Two contexts, group 0's commit unit with the other groups' commit
+                            done free; entry store data free
+==========================  ====================================================================
+
+Invariants 2 and 3
+~~~~~~~~~~~~~~~~~~
+
+``commit_order_order`` is invariant 2 at the scheduler and the commit unit.
+Its SPU ``done`` inputs are free, so an empty context can finish before a
+heavy earlier one, and ``core_all_clear`` is free in every cycle, so a flush
+can come in the middle of a batch. The allocation count is written into the
+job's timestep field, and with ``timesteps_allocated_in_order`` the
+allocation order is the timestep order of every neuron of a tile.
+``accum_lanes_gating`` is invariant 3 at the psum bank's RAMs.
+
 Mutants
 -------
 

@@ -5,7 +5,7 @@ gating
 [options]
 mode prove
 depth 20
-sums: timeout 1500
+sums: timeout 1200
 gating: timeout 600
 
 [engines]

@@ -3,7 +3,7 @@ order
 
 [options]
 mode prove
-timeout 900
+timeout 600
 
 [engines]
 abc pdr

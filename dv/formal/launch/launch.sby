@@ -4,7 +4,7 @@ handshake
 
 [options]
 mode prove
-timeout 1200
+timeout 600
 
 [engines]
 abc pdr

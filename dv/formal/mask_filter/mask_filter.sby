@@ -3,7 +3,7 @@ hits
 
 [options]
 mode prove
-timeout 1200
+timeout 600
 
 [engines]
 abc pdr
