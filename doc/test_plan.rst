@@ -293,9 +293,12 @@ cycles (0.2% at 4 bits in ``perf_target``).
 The table predates the seven tests added to ``make test-top`` for the
 next-layer reads (``top_layer_change`` to ``top_decoder_queue``) and
 ``top_ring_private`` in the long list. Those seven passed when run on their
-own, as did ``top_regs``, ``top_smoke``, ``top_shapes``, ``top_k1`` to
-``top_k5``, ``top_err_desc`` and ``top_err_masktable`` with the new read
-check. The whole list has not been run again since the read check changed.
+own, twice, and ``top_ring_private`` passed in 54,026 cycles. ``top_regs``,
+``top_smoke``, ``top_shapes``, ``top_k1`` to ``top_k5``, ``top_err_desc``,
+``top_err_masktable``, ``top_err_shape``, ``top_err_read``, ``top_err_write``,
+``top_err_streamed``, ``top_err_malformed``, ``top_abort`` and ``top_reset``
+passed with the new read check. The whole list has not been run again since
+the read check changed.
 
 A layer is streamed when its weights do not stay resident for a pass
 (``ceil(C_in / 16) * k^2`` above 128), for example ``C_in = 48`` with a 7 x 7
