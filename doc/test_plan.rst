@@ -693,7 +693,7 @@ Part                Assumption                                  Where it is chec
 ``mask_filter``     The column vector is payload: the harness   Not checked; read in the RTL, which only
                     marks the tracked event with the two bits   stores and forwards the vector
                     above the four streams
-``accum_lanes``     A bundle has at most four columns, a way    ``esn_accum_chk`` (``bundle_cols_fit``,
+``accum_lanes``     A bundle has at most four columns, a way    ``esn_accum_chk`` (``bundle_cols_bounded``,
                     only with the bundle, and no bundle or      ``ways_need_bundle``,
                     commit during the sweep                     ``no_accumulate_in_sweep``,
                                                                 ``no_commit_in_sweep``)

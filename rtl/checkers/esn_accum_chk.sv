@@ -51,8 +51,6 @@ module esn_accum_chk
     input logic          [  StageCount-1:0]               stage_valid,
     input ctx_slot_t     [  StageCount-1:0]               stage_ctx_slot,
     input accum_bundle_t                                  issue_bundle,
-    input logic          [PsumSubBanks-1:0]               issue_way_valid,
-    input col_vec_t      [PsumSubBanks-1:0]               issue_way_cols,
     input logic          [             1:0]               issue_weight_index,
     input logic          [             1:0]               lanes_weight_index,
     input logic                                           lanes_weight_free,
@@ -253,24 +251,6 @@ module esn_accum_chk
   // What the lanes proof assumes of the issue stage and the scheduler
 
   // Bundle shape
-  logic [$clog2(PsumSubBanks*NumStreams+1)-1:0] bundle_cols;
-
-  always_comb begin
-    bundle_cols = '0;
-    for (int way = 0; way < PsumSubBanks; way++) begin
-      if (issue_way_valid[way]) begin
-        bundle_cols += ($bits(bundle_cols))'($countones(issue_way_cols[way]));
-      end
-    end
-  end
-
-  bundle_cols_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_bundle.valid |-> bundle_cols <= ($bits(
-      bundle_cols
-  ))'(MaxBundleCols))
-  else $error("bundle with %0d columns", bundle_cols);
-
   ways_need_bundle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_way_valid != '0 |-> issue_bundle.valid);

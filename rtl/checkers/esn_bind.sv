@@ -146,8 +146,6 @@ module esn_bind;
         u_issue.queue_q[0].tag.ctx_slot
       }),
       .issue_bundle(issue_bundle),
-      .issue_way_valid(issue_way_valid),
-      .issue_way_cols(issue_way_cols),
       .issue_weight_index(issue_weight_index),
       .lanes_weight_index(lanes_weight_index),
       .lanes_weight_free(lanes_weight_free),

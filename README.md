@@ -92,12 +92,21 @@ compile time of one evaluation unit when both settings were compiled side by
 side (`make tb-build`, 117 s against 93 s of CPU time); simulation times did
 not change beyond the noise.
 
-`make mutants` runs the 30 deliberate one-line faults of
-`dv/mutants/mutants.tsv`, each on a copy of the sources, against the unit
-testbench that should catch it, and `make mutants-ci` runs the rows whose
-testbench passes on the unchanged design. Those rows take their job slots
-from the same pool as the rest of the command. The test plan describes the
-table and its results.
+`make mutants` runs the deliberate one-line faults of
+`dv/mutants/mutants.tsv` (97 rows, at least two in every unit of both tops),
+each on a copy of the sources, against the testbench that should catch it,
+and `make mutants-ci` runs the rows marked for CI. Those rows take their job
+slots from the same pool as the rest of the command. The test plan describes
+the table and its results.
+
+`make test` ends with `make cover-report`, which sums the functional cover
+points that the bound cover modules of both tops print and fails when a
+required point has no hit. `make coverage` runs `make test` with Verilator's
+line and toggle coverage and prints a per-unit summary against 90% of lines.
+`make formal` runs the SymbiYosys proofs of `dv/formal/` at four streams and
+two contexts. `make pnr-<block>` lays out one block through the OpenROAD flow
+and prints its figures. None of these last three is part of the test command
+(see the known issues).
 
 ## Measured results
 
