@@ -70,7 +70,10 @@ The test command is
 
     make lint elab test mutants-ci
 
-`.ci/run` installs what is missing and runs it. `make test` runs every unit
+`.ci/run` installs what is missing and runs it as three commands, `make lint
+elab`, `make test` and `make mutants-ci`, one after another, because side by side
+their Yosys elaborations, testbench builds and mutant builds need more memory
+than a 24 GB machine has. `make test` runs every unit
 testbench (`make unit-<name>`), the reference model's own checks
 (`make model-check`, including the NumPy cross-checks of the layer and binner
 models), the `esn_mem` top-level list (`make test-top`) and the `esn_sensor`
@@ -157,23 +160,28 @@ At 95% and 99% sparsity the pair change takes 17% and 44% of SPU cycles.
 `make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
 OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
 paths at the slow corner (WC) for one 533 MHz clock, followed by the failing
-endpoints grouped by start and end register. `make synth-<module>` runs one
-module, for example `make synth-esn_mem` for the whole design. The binner's
-modules and `esn_sensor` are read with `rtl/esn_sensor.f` in place of
-`rtl/esn_mem.f`. `syn/` holds
-the flow configuration, the constraints and the report script. The slack is
-taken after synthesis with the drivers sized as the floorplan step would size
-them, and with no wires. There is no `make pnr` target so far.
+endpoints grouped by start and end register and the worst hold slack at the
+fast corner (BC). `make synth-<module>` runs one module, for example
+`make synth-esn_mem` for the whole design. A group and the tops are
+synthesized hierarchically, with each unit and parameter set mapped once, and
+timed flat. The binner's modules and `esn_sensor` are read with
+`rtl/esn_sensor.f` in place of `rtl/esn_mem.f`. `syn/` holds the flow
+configuration, the constraints and the report scripts. The slack is taken
+after synthesis with the drivers sized as the floorplan step would size them,
+and with no wires. `make pnr-<block>` takes one block from floorplan to the
+final stage and prints its area, utilization, cells, macros, setup and hold
+slack at both corners and routing violations (`syn/pnr_report.py`).
 
 | Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
 |---|---|---|---|---|
 | `esn_spu` | 387,862 | 140 | +234 ps | `make synth-esn_spu` |
 | `esn_neuron` | 42,513 | 8 | +153 ps | `make synth-esn_neuron` |
-| `esn_commit` | 25,200 | 4 | +822 ps | `make synth-esn_commit` |
+| `esn_commit` | 25,200 | 4 | +822 ps (hold -80 ps at BC) | `make synth-esn_commit` |
 | `esn_gap_encoder` | 69,989 | 0 | +1 ps | `make synth-esn_gap_encoder` |
-| `esn_binner` | 49,784 | 8 | +182 ps | `make synth-esn_binner` |
+| `esn_binner` | 50,950 | 8 | +147 ps | `make synth-esn_binner` |
 | `esn_group` | not run | | | `make synth-esn_group` |
-| `esn_mem` | not run | | | `make synth-esn_mem` |
+| `esn_mem` | did not finish (1 h 52 min) | | | `make synth-esn_mem` |
+| `esn_sensor` | not run | | | `make synth-esn_sensor` |
 
 The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
 its 585 failing endpoints were in the fetch unit. The row dispatcher picked
@@ -193,16 +201,18 @@ the fire stage is the worst path left.
 
 | Item | Reason |
 |---|---|
-| Target-layer throughput is 31.9% of peak against 35% | Four changes were measured with `make tb-perf_target`. Loading windows while the tile's masks load moved the figure from 26.8% to 28.5%, and requesting a resident pass's weights after the first tile's masks changed it by less than 0.1%. Granting descriptor, row pointer, mask and window reads ahead of weight reads brought the first add from 2,088 to 1,288 cycles after START (29.5%). Running a resident layer one timestep per batch lets each context commit while the next ones compute, which removed the context waits and the gaps at tile changes and gave 31.9% (22,026 cycles). The requirement needs about 20,050 cycles. Of the remaining losses in the breakdown above, the launch is held by the mask filter and the accumulator in 18.5% of SPU cycles. The 16.5% without a window item lie almost entirely before the first add (1,306 cycles, spent reading the descriptor, the row pointer tables and then the masks and the window's directory and packets, each read taking about 250 cycles) and after the last add (2,332 cycles, where the last tile's final membranes alone are 2,048 write beats). `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
-| `make test-top-long` and `make test-sensor-long` are outside CI | Their 17 and 3 tests passed in their last full runs, which took 11 and 10 minutes with `JOBS=2` on a shared machine. |
-| `esn_sensor` tests compare the registers of few chains | A binner request that is pending when a chain ends starts the next chain in the following cycles, and that start clears `ERR_CODE`, `LAYERS_DONE`, `MALFORMED_ROWS`, `EVENTS` and `ADDS` before any APB read can reach them. Those registers are compared only for the chains that end with no request pending, which include the last chain of every test. Memory and class words are compared for every chain. |
-| The binner's idle timeout is checked to within five cycles | The testbench lets the model close a window four cycles after `BIN_IDLE` has passed and fails a test that takes a word closer to the timeout than that, so the exact closing cycle is not checked. `sensor_idle_edges` takes words five cycles on either side. |
-| Some `esn_sensor` cases are not tested | Enabling the binner while a chain runs, a scan error while a chain runs, a read error on the class-count read-back and a flush while a scan still reads its bitmap have no test. The binner counters are compared only once the stream has ended, and `BIN_STATUS` fields `t` and `set` only when idle. `tb_binner` never toggles enable, flush or the class stream, so those are exercised only at the top level. |
-| A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
+| Target-layer throughput is PERF_TARGET_PCT of peak against 35% | The figure is from `make test-top` (test `perf_target`, PERF_TARGET_CYCLES cycles); the requirement needs about 20,050 cycles. Three changes were measured on their own with `make tb-perf_target` before they were merged. Bundles now draw from the first five queue entries, split an event that does not fit whole and pass over an event whose sub-bank is held, which took the figure from 31.9% to 33.5% and the launch's held cycles from 18.5% to 9.5% of SPU cycles. Reading the first window's directory and the first pass's weights right after the descriptor checks moved the first add from 1,306 to 1,222 cycles after START (32.2%); the start is now bound by the masks, which still arrive after the row pointer tables. Queuing final membranes in a RAM and writing them in requests of up to 64 beats took the drain from 2,332 to 2,241 cycles (32.0%); the drain is bound by the 2,048 membrane beats of the last tile on the 128-bit write channel, because no output row is final before the timestep's last pair. `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
+| The next layer is not read while a layer drains | The descriptor, tables, masks and resident weights of the next layer are still read only after the current layer's last write response, so a chain of two target layers spends 3,585 cycles between the first layer's last add and the second's first add (`make tb-perf_chain`, long list). `doc/interface.rst` allows these reads to come early and says how their errors are held; the two layer configurations and the held error are not built. |
+| `make test-top-long` and `make test-sensor-long` were not run on this design | Their last full runs passed 17 and 3 tests and took 11 and 10 minutes with `JOBS=2` on a shared machine, before the bundle, fetch, start-up, drain and result register changes. The long list now also holds `perf_chain` and `top_ring_private`. |
+SENSOR_KI| A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
+| Class words from a count beat answered with an error | `sensor_class_error` saw the block send one class word taken from the read-back beat that was answered with `SLVERR`. The interface does not say whether such data may be sent, and the test matches only because the test memory returns the stored data with the error. |
 | Mutant equivalence is proved with Yosys's equivalence passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` runs `equiv_make`, `equiv_simple` and `equiv_status -assert` on the mutated module and the original instead, with the flops as cut points, which takes seconds. A fault that only an unreachable state shows cannot be proved this way, and a module with large RAM models (the accumulator lanes) does not finish within the limit. |
-| Some testbench checks are weaker than they look | The fetch unit's broadcast check excuses a private row within 40 cycles of the decoder's own last private row. The top-level read check ignores descriptor reads and reads outside every structure the scenario allocated. `tb_sbuf`, `tb_fetch` and `tb_binner` read internal signals, and `tb_fetch` fails its existing coverage or rate checks on seeds 5 and 7 (its default seed passes). |
-| A few data registers load every cycle | The gap decoder's `ones`, `span` and its copy of the layer settings, the S-Buffer checker's directory and region limits and the M-Buffer's ring read group are recomputed every cycle from the fixed layer configuration; an enable would need a configuration-load strobe. |
-| No coverage or formal targets in CI | The launch proof harness is in `dv/formal/launch/`; its one-cycle properties were proved unbounded once, and its cross-beat ordering proof did not finish. |
-| `esn_group` and `esn_mem` are not synthesized | `make synth-esn_spu` took 24 to 42 minutes on a shared machine, and a group holds two SPUs besides the commit, neuron and encoder units. One run of `make synth-esn_group` was still in ABC's technology mapping after 65 minutes and was not waited for. Each unit of a group has been timed on its own (`esn_spu`, `esn_commit`, `esn_neuron`, `esn_gap_encoder`), but the paths between them are untimed. The encoder meets the clock by 1 ps, on paths from the layer settings inputs into its timestep and block offsets. |
-| `make lint elab test` is above its aim of 10 minutes | `time make JOBS=8 lint elab test` took 12 min 17 s (65 min of CPU time) on this 8-core machine while other builds ran, and `.ci/run` on a clean clone, which adds `mutants-ci`, took 15 min 47 s. The critical path is the two top-level testbench builds, where Verilator's conversion of the full design alone takes about 2 to 4 minutes on one thread. |
-| Throughput at 99% spike sparsity is bound by pair changes | At 99% the pair change takes 44% of SPU cycles and the layer reaches 0.034 of the peak (`make test-sparsity`). The fetch unit reads about 0.75 S-Buffer beats per cycle per SPU there, and the end-of-pair header wait and the item hand-over cost 20 to 30 cycles each. |
+| Three mutants survive and ten have not run | m52 (`esn_sbuf_ring`, a narrower cast that the subtraction widens again) looks equivalent, but its proof did not finish in 20 minutes. m103 and m104 change the class stream of `esn_binner`, and they were run before `tb_binner` began to drive that stream. The eight rows in `esn_group`, `esn_core`, `esn_mem` and `esn_sensor` need a top-level testbench build each and have not run, and m68 has not run. These rows are outside `mutants-ci`. |
+| Some testbench checks are weaker than they look | The top-level read check ignores reads outside every structure the scenario allocated. `tb_commit` fails on seeds 4, 5 and 8 and `tb_seq` on seeds 4 to 10 at time zero, because the former checks while its reset is low and the latter starts with reset high (the default seeds pass). The neuron, scheduler, register, sequencer and commit testbenches take their stimulus from a compile-time seed, so `SEED` changes only the random initial state there. |
+| `make formal` proves one of its six properties | Invariant 3 (a psum lane is touched only with its mask bit set) is proved by k-induction at depth 20. The accumulator sums (invariant 1c), the launch's tracked item and handshake (1a) and the commit order (invariant 2) did not finish within their limits, and the mask filter's proof (1b) ends in a counterexample where a tile's events start two cycles after its last entry, earlier than an SPU ever sends them. `make formal` therefore fails and is not in CI; it took 30 minutes with `JOBS=2` on a loaded machine. The results and the assumptions of each part are in `doc/test_plan.rst`. |
+| `make coverage` has not completed | Its top-level builds with coverage ran out of memory on a shared machine. From the unit testbenches alone, `esn_wfetch`, `esn_mask_filter`, `esn_commit`, `esn_gap_row_encoder` and the binner's registers, scan, sets and class units are below 90% of lines, and seven units are compiled only by the top-level testbenches. COVER_KI |
+| No top is synthesized | `make synth-esn_mem` and `make synth-esn_sensor` now synthesize hierarchically (`syn/canonicalize.tcl`), with every instance of a unit and parameter set mapped once, but the one `esn_mem` run was still in technology mapping after 1 h 52 min with one job on a loaded machine, and `esn_sensor` did not start. No path between units has been timed. Each unit of a group has been timed on its own. |
+| `make pnr-esn_commit` has not finished | The layout of `esn_commit` (25,200 cells, 4 macros) reached global routing with setup slack +130 ps after clock tree synthesis and hold slack -33 ps at the fast corner while the router's repair ran. Every failing hold endpoint is a port that feeds a flop directly: the 20 ps minimum input delay counts from the ideal clock edge, while the flops see about 250 ps of clock insertion delay. Layouts of `esn_group` (about 0.9 M cells), `esn_mem` and `esn_sensor` (about 3.7 M cells each) do not fit a 24 GB machine and were not run. The gate-level checks were not run. |
+| `make lint elab test` is above its aim of 10 minutes | CI_KI |
+| Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.034 of the peak (`make tb-perf_sparsity_99`, 20,646 cycles). Taking the next item while the current one drains cut the pair change from 44% to 41.5% of SPU cycles, but 40% of SPU cycles now pass with no window item ready, and SPU utilization there fell from 0.610 to 0.585. |
+| The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
