@@ -49,16 +49,19 @@ TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sens
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
 # Known failures, one reason each:
-#   every test           reads the chain result registers (0x140 to 0x17F) after each chain
-#                        end, which the esn_sensor RTL of this branch does not have yet: the reads
-#                        answer with pslverr and zero
-#   sensor_idle_close    also fails without the result reads (+results=0): the block bins a word
-#                        taken in the closing cycle of the idle timeout into a new window, where
-#                        the interface keeps it in the closing one
-#   sensor_idle_edges    also fails without the result reads: the window of inference 5 holds
-#                        words that the model places in the next one
-TB_SENSOR_RESULT_FAIL := $(TB_SENSOR_TESTS) $(TB_SENSOR_TESTS_LONG)
-TB_SENSOR_KNOWN_FAIL := $(TB_SENSOR_RESULT_FAIL)
+#   sensor_scan_error     RES_LAYERS_DONE after the flush from idle reads the live LAYERS_DONE of
+#                         the chain before, where the interface says the flush ends with no layer
+#                         done
+#   sensor_result_race    a chain end in the cycle of a RESULT clear: RESULT and OVERRUN, and
+#                         RES_CHAINS read in the end cycle, differ from the interface's outcome
+#   sensor_counters_live  BIN_EVENTS, BIN_BACKWARD and BIN_STATUS read while the stream runs lag
+#                         the model by one word
+#   sensor_idle_close     the block bins a word taken in the closing cycle of the idle timeout
+#                         into a new window, where the interface keeps it in the closing one
+#   sensor_idle_edges     the window of inference 5 holds words that the model places in the
+#                         next one
+TB_SENSOR_KNOWN_FAIL := sensor_scan_error sensor_result_race sensor_counters_live \
+  sensor_idle_close sensor_idle_edges
 
 SENSOR_CHAIN := h=16 w=16 cin=2 cout=10 k=3 t=2 cls=1
 SENSOR_DEEP := h=24 w=20 cin=2 cout=16 k=5 s=2 t=4 wi=6 wo=3; cout=24 k=3; cout=12 k=1 cls=1
