@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by readers who had no part in it
 and were given only the requirements and the plan. They worked concrete
 cases through it and reported faults they could show. A second reading of
-the plan added cases S1 to S6. The table keeps each case that held, the fix
+the plan added cases S1 to S6, and a reading of the closure changes added C1 to
+C6. The table keeps each case that held, the fix
 that was made and the test or run that covers it. Tests named ``top_*`` and
 ``perf_*`` are in ``make test-top`` unless marked as in ``make
 test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
@@ -94,7 +95,7 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
        four columns and one event per sub-bank, in which an event that does
        not fit is split and an event of a held sub-bank is passed over, four
        sub-banks per bank, decoders drop positions that cannot map.
-     - ``perf_target`` (measures 31.9%, a listed known failure)
+     - ``perf_target`` (measures 34.2%, a listed known failure)
    * - R9
      - Row packets re-read per pair need 3 to 5 beats per cycle across the
        SPUs against under one from a one-port ring, and a shared mask index
@@ -208,3 +209,59 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
        within ``D + H_in * L_max`` beats of its region start.
      - ``unit-sbuf``; ``top_err_malformed`` (an entry ending past the
        region bound)
+   * - C1
+     - Reading the next layer's descriptor while the current layer drains
+       changes the decoders' codeword width and the neuron unit's membrane
+       base under the current layer's last pairs and commits.
+     - high
+     - A next configuration for the loaders and a current one for the
+       compute units, loaded at the layer boundary. Not built yet: the next
+       layer is still read only after the current layer's last write
+       response, so the case cannot arise in the present RTL.
+     - ``top_layer_change`` (two layers that differ in codeword width,
+       membrane base, leak and threshold)
+   * - C2
+     - A failing check or an error response on the next layer's reads stops
+       the chain while the current layer still runs.
+     - high
+     - The next layer's error is held until the current layer has completed,
+       and the current layer's own error or abort wins. Specified in
+       ``interface.rst``; not built, for the reason given under C1.
+     - ``top_next_desc``, ``top_next_read_err``, ``top_next_masktable``,
+       ``top_abort_next``
+   * - C3
+     - Issuing the first tile's masks before the row pointer table has
+       arrived needs a guessed tile length; with 25 entries per row a
+       256-entry guess puts tile 1's entries into tile 0's slot and hangs.
+     - high
+     - Masks are requested only from the row pointer beats that bound the
+       tile; the directory and the first pass's weights are read early
+       instead.
+     - ``top_first_tile`` (25 entries per output row); ``unit-prefetch``
+   * - C4
+     - A decoder queue sized from a measured high-water mark deadlocks when
+       one channel fills its decoder from row 0 and another has its only
+       spike in row 31 (k = 1, W = 16, a 32-row tile).
+     - high
+     - Every queue is sized from its structural bound, and the 34-entry
+       descriptor queues live in register files with a flop head.
+     - ``top_decoder_queue``; queue bounds asserted in the fetch checker
+   * - C5
+     - Taking the next item before the current one ends acknowledges the
+       item while a decoder still has a private row of it to read, so the
+       loader overwrites those beats.
+     - high
+     - An item is acknowledged only once its last end-of-pair marker has
+       left the dispatcher and every private row queued before it has had
+       its last beat granted.
+     - ``unit-fetch`` (an item of private rows with the ring full, and a
+       checker assertion that every ring read lies in a taken window);
+       ``top_ring_private`` (``make test-top-long``)
+   * - C6
+     - Dropping the final-membrane writes from the target measurement, or
+       spreading output columns over psum sub-banks, would rewrite the
+       target or break the psum row rule.
+     - medium
+     - The measurement is unchanged, and the sub-bank stays the ordinal
+       modulo four; split bundles keep that rule.
+     - ``perf_target``; the sub-bank assertion in the accumulator checker
