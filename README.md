@@ -214,7 +214,7 @@ the fire stage is the worst path left.
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
 | Class words from a count beat answered with an error | `sensor_class_error` saw the block send one class word taken from the read-back beat that was answered with `SLVERR`. The interface does not say whether such data may be sent, and the test matches only because the test memory returns the stored data with the error. |
 | Mutant equivalence is proved with Yosys's equivalence passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` runs `equiv_make`, `equiv_simple` and `equiv_status -assert` on the mutated module and the original instead, with the flops as cut points, which takes seconds. A fault that only an unreachable state shows cannot be proved this way, and a module with large RAM models (the accumulator lanes) does not finish within the limit. |
-| Three mutants survive and ten have not run | m52 (`esn_sbuf_ring`, a narrower cast that the subtraction widens again) looks equivalent, but its proof did not finish in 20 minutes. m103 and m104 change the class stream of `esn_binner`, and they were run before `tb_binner` began to drive that stream. The eight rows in `esn_group`, `esn_core`, `esn_mem` and `esn_sensor` need a top-level testbench build each and have not run, and m68 has not run. These rows are outside `mutants-ci`. |
+| Four mutants survive and eight have not run | m73 (`esn_im2col`, the output column compared with `<=` instead of `<` against the output width) survives `unit-spu`; the decoders drop positions that cannot map before they reach im2col, so the changed bound may never be reached there, but no proof or test shows it. m52 (`esn_sbuf_ring`, a narrower cast that the subtraction widens again) looks equivalent, but its proof did not finish in 20 minutes. m103 and m104 change the class stream of `esn_binner`, and they were run before `tb_binner` began to drive that stream. The eight rows in `esn_group`, `esn_core`, `esn_mem` and `esn_sensor` need a top-level testbench build each and have not run. These rows are outside `mutants-ci`, which passed its other 85 rows on this design. |
 | Some testbench checks are weaker than they look | The top-level read check ignores reads outside every structure the scenario allocated. `tb_commit` fails on seeds 4, 5 and 8 and `tb_seq` on seeds 4 to 10 at time zero, because the former checks while its reset is low and the latter starts with reset high (the default seeds pass). The neuron, scheduler, register, sequencer and commit testbenches take their stimulus from a compile-time seed, so `SEED` changes only the random initial state there. |
 | `make formal` proves one of its six properties | Invariant 3 (a psum lane is touched only with its mask bit set) is proved by k-induction at depth 20. The accumulator sums (invariant 1c), the launch's tracked item and handshake (1a) and the commit order (invariant 2) did not finish within their limits, and the mask filter's proof (1b) ends in a counterexample where a tile's events start two cycles after its last entry, earlier than an SPU ever sends them. `make formal` therefore fails and is not in CI; it took 30 minutes with `JOBS=2` on a loaded machine. The results and the assumptions of each part are in `doc/test_plan.rst`. |
 | `make coverage` has not completed | Its top-level builds with coverage ran out of memory on a shared machine. From the unit testbenches alone, `esn_wfetch`, `esn_mask_filter`, `esn_commit`, `esn_gap_row_encoder` and the binner's registers, scan, sets and class units are below 90% of lines, and seven units are compiled only by the top-level testbenches. The functional cover points of both tops are counted by `make test`; 33 points have no hit because the tests that should reach them (kernel 3, 5 and 7 matrices, T from 9 to 31, an abort and a reset aimed at every sequencer state, a read error on the class read-back) are in the long list or not written, and `error.AxiWrite.Idle` is reached only by the failing `sensor_scan_error`. |
