@@ -692,7 +692,10 @@ stays valid until it is accepted, no further word of that frame is sent, and
 the frame therefore has no ``tlast`` word. The flush is complete, and ``BUSY``
 falls, only once that word has been accepted, so no word of the stopped
 frame follows the rise of ``ERROR`` or ``ABORTED``. A read error on the count
-read-back is an ``AXI_READ`` error like any other.
+read-back is an ``AXI_READ`` error like any other, and it stops the frame in
+the same way. No word is taken from a beat answered with ``SLVERR`` or
+``DECERR``: the words of earlier beats may already have been sent, and no
+word of the errored beat or of a later one follows them.
 
 Enable, disable and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~
