@@ -589,7 +589,7 @@ that no second adder follows the first. The event and add steps of the end
 cycle itself are not added. A chain ends after its last write response or two
 cycles after the clear of a flush, and no SPU launches an event then, so those
 steps are zero.
-=======
+
 Event binner
 ------------
 
@@ -614,6 +614,7 @@ Signal (``esn_core``)           Dir  Meaning
 ``bin_seq_class_done_i``        in   last class word taken, sets ``DONE`` and ``CLASS``
 ``bin_seq_class_held_i``        in   a class word is on the port, a flush waits for it
 ``dma_bin_write_done_o``        out  response to the last burst of a binner request
+``dma_bin_read_error_o``        out  the DMA took its first error response last cycle
 ==============================  ===  ================================================
 
 Intake and windows
@@ -691,19 +692,36 @@ high. The class unit reads the counts in requests of up to four beats into
 an eight-beat queue, reserving room for every beat it asks for, and loads one
 word per cycle into the output register. When the word with ``tlast`` is
 taken, ``bin_seq_class_done`` ends the chain. A flush stops the requests and
-the queue, but not a word already on the port. The core holds the
+the queue, but not a word already on the port. An error response on a count
+beat must not reach the port either, but the flush starts several cycles
+after the beat. The DMA reports the error in the cycle after the beat
+(``dma_bin_read_error_o``, its first-error pulse), and a beat pushed into the
+queue reaches its head no earlier than that cycle. From the pulse on, the unit
+loads no further word and makes no further request until the flush clears
+the frame, so no word of the errored beat or of a later beat is sent. The core holds the
 sequencer's flush until that word is taken (``bin_seq_class_held``), because
 the consumer sees the interrupt as the end of a frame that has no ``tlast``.
 
 Chain results
 ~~~~~~~~~~~~~
 
-``esn_binner_results`` loads its copy from ``regs_bin_result_o`` in every
-cycle with ``regs_bin_chain_end_o`` and counts the ends. It remembers at each
-chain start whether the binner's request was taken and which set it served,
-and it forgets that at the chain end, so a flush of the binner's scan from
-idle, which no start precedes, ends with ``BINNER`` clear. ``CLASS`` is the
-class unit's frame end in the end cycle with no error code. The window's
+``regs_bin_chain_end_o`` pulses in the last busy cycle, one cycle before
+``DONE`` or ``ERROR`` first reads as set, and that later cycle is the one the
+interface calls the chain end. ``esn_binner_results`` therefore stages
+``regs_bin_result_o`` in the pulse cycle and loads its copy, counts the end and
+pulses ``bin_regs_result_i`` in the next one. A ``RESULT`` clear written in that
+cycle then meets the end as the interface requires, and a read whose first
+access cycle is the end cycle still returns the previous result. A binner start
+can be taken in the end cycle itself, but the staged values are already
+final, so its clears do not reach the copy.
+
+The unit remembers at each chain start whether the binner's request was taken
+and which set it served, and it forgets that at the chain end. A flush of the
+binner's scan from idle, which no start precedes, therefore ends with
+``BINNER`` clear, and the staged ``LAYERS_DONE`` is forced to zero for it,
+because the live register still holds the count of the chain before. The
+other fields are copied as the live registers hold them. ``CLASS`` is the
+class unit's frame end in the pulse cycle with no error code. The window's
 upper half (index bit 4) selects this block's read data and writes, and the
 lower half goes to ``esn_binner_regs``.
 

@@ -52,7 +52,8 @@ module esn_binner
     input  logic                             dma_bin_read_req_ready_i,
     output dma_req_t                         bin_dma_read_req_o,
     input  logic                             dma_bin_read_valid_i,
-    input  beat_t                            dma_bin_read_data_i
+    input  beat_t                            dma_bin_read_data_i,
+    input  logic                             dma_bin_read_error_i
 );
 
   bin_cfg_t regs_all_cfg;
@@ -201,6 +202,7 @@ module esn_binner
       .class_dma_read_req_o      (bin_dma_read_req_o),
       .dma_class_read_valid_i    (dma_bin_read_valid_i),
       .dma_class_read_data_i     (dma_bin_read_data_i),
+      .dma_class_error_i         (dma_bin_read_error_i),
       .m_axis_cls_tdata_o        (m_axis_cls_tdata_o),
       .m_axis_cls_tlast_o        (m_axis_cls_tlast_o),
       .m_axis_cls_tvalid_o       (m_axis_cls_tvalid_o),

@@ -1,7 +1,7 @@
 // Class-count stream. At the end of a chain with a classifier layer we read the counts back from
 // count_base in requests of four beats, as long as the beat queue has room for them, and send one
 // 32-bit word per class with tlast on the last. A flush stops the frame, but a word already on the
-// port stays valid until it is taken.
+// port stays valid until it is taken. An error response halts the frame before the flush begins.
 module esn_binner_class
   import esn_pkg::*;
 (
@@ -20,6 +20,7 @@ module esn_binner_class
     output dma_req_t                    class_dma_read_req_o,
     input  logic                        dma_class_read_valid_i,
     input  beat_t                       dma_class_read_data_i,
+    input  logic                        dma_class_error_i,
     // Class-count stream
     output logic     [            31:0] m_axis_cls_tdata_o,
     output logic                        m_axis_cls_tlast_o,
@@ -51,13 +52,30 @@ module esn_binner_class
   logic port_free;
   logic frame_stop;
   logic frame_end_q;
+  logic halted_q;
+  logic halted;
 
   assign frame_stop = seq_bin_flushing_i || core_bin_clear_i;
+
+  // The DMA reports an error response in the cycle after its beat, and a beat reaches the head of
+  // the queue no earlier than that cycle, so holding the loads from then on keeps every word of
+  // the errored beat and of later beats off the port. The flush that follows clears the halt.
+  assign halted = halted_q || (active_q && dma_class_error_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_q <= 1'b0;
+    end else if (frame_stop || seq_bin_class_start_i) begin
+      halted_q <= 1'b0;
+    end else if (halted) begin
+      halted_q <= 1'b1;
+    end
+  end
 
   // Read-back requests, each with room reserved for all its beats
   assign request_beats = (beats_left_q < BeatCountWidth'(RequestBeats)) ? 3'(beats_left_q) :
       3'(RequestBeats);
-  assign class_dma_read_req_valid_o = active_q && !frame_stop && (beats_left_q != '0) &&
+  assign class_dma_read_req_valid_o = active_q && !frame_stop && !halted && (beats_left_q != '0) &&
       (32'(reserved_q) + RequestBeats <= QueueDepth);
   assign class_dma_read_req_o = '{addr: read_addr_q, beats: DmaLenWidth'(request_beats)};
   assign request_fire = class_dma_read_req_valid_o && dma_class_read_req_ready_i;
@@ -65,7 +83,7 @@ module esn_binner_class
 
   // Words onto the port
   assign port_free = !m_axis_cls_tvalid_o || m_axis_cls_tready_i;
-  assign word_load = active_q && !frame_stop && queue_valid && port_free;
+  assign word_load = active_q && !frame_stop && !halted && queue_valid && port_free;
   assign frame_last = (words_left_q == ChannelWidth'(1));
   assign beat_pop = word_load && ((word_index_q == 2'(WordsPerBeat - 1)) || frame_last);
 

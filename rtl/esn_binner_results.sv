@@ -1,6 +1,9 @@
 // Chain results at 0x140..0x17F: a copy of every ended chain's registers, the chain count and the
 // first stopping error since software cleared it. A binner start can follow a chain end in the
 // next cycles and clear the live registers, so the copy is what software reads between chains.
+// The core's end pulse comes in the last busy cycle, one cycle before DONE or ERROR reads as set.
+// The interface counts that later cycle as the chain end, so we stage the final values for one
+// cycle and load the copy, count the chain and raise RESULT at the end of the later cycle.
 module esn_binner_results
   import esn_pkg::*;
 (
@@ -44,6 +47,11 @@ module esn_binner_results
   } first_error_t;
 
   origin_t origin_q;
+  logic running_q;
+  logic end_s1_q;
+  chain_result_t result_s1_q;
+  origin_t origin_s1_q;
+  logic class_s1_q;
   chain_result_t result_q;
   origin_t result_origin_q;
   logic result_class_q;
@@ -56,14 +64,38 @@ module esn_binner_results
   // scan from idle, which no request started.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      origin_q <= '0;
+      origin_q  <= '0;
+      running_q <= 1'b0;
     end else if (regs_bin_chain_start_i) begin
       origin_q <= '{
           binner: regs_bin_start_ready_i,
           set: regs_bin_start_ready_i && sets_results_start_set_i
       };
+      running_q <= 1'b1;
     end else if (regs_bin_chain_end_i) begin
-      origin_q <= '0;
+      origin_q  <= '0;
+      running_q <= 1'b0;
+    end
+  end
+
+  // Final values, one cycle ahead of the copy. The live LAYERS_DONE still holds the chain before
+  // when the flush from idle ends, and that flush has no layer done.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_s1_q <= 1'b0;
+    end else begin
+      end_s1_q <= regs_bin_chain_end_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (regs_bin_chain_end_i) begin
+      result_s1_q <= regs_bin_result_i;
+      if (!running_q) begin
+        result_s1_q.layers_done <= '0;
+      end
+      origin_s1_q <= origin_q;
+      class_s1_q  <= class_results_done_i && (regs_bin_result_i.err_code == ErrNone);
     end
   end
 
@@ -74,25 +106,25 @@ module esn_binner_results
       result_origin_q <= '0;
       result_class_q <= 1'b0;
       chains_q <= '0;
-    end else if (regs_bin_chain_end_i) begin
-      result_q <= regs_bin_result_i;
-      result_origin_q <= origin_q;
-      result_class_q <= class_results_done_i && (regs_bin_result_i.err_code == ErrNone);
+    end else if (end_s1_q) begin
+      result_q <= result_s1_q;
+      result_origin_q <= origin_s1_q;
+      result_class_q <= class_s1_q;
       chains_q <= chains_q + 1'b1;
     end
   end
 
-  assign bin_regs_result_o = regs_bin_chain_end_i;
+  assign bin_regs_result_o = end_s1_q;
 
   // First stopping error. A clear and an error end in the same cycle leave the new error.
   assign error_clear = regs_results_write_i && (regs_results_index_i == RegError);
-  assign chain_error = regs_bin_chain_end_i && (regs_bin_result_i.err_code != ErrNone);
+  assign chain_error = end_s1_q && (result_s1_q.err_code != ErrNone);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q <= '0;
     end else if (chain_error && (error_clear || (error_q.code == ErrNone))) begin
-      error_q <= '{origin: origin_q, code: regs_bin_result_i.err_code};
+      error_q <= '{origin: origin_s1_q, code: result_s1_q.err_code};
     end else if (error_clear) begin
       error_q <= '0;
     end

@@ -82,7 +82,8 @@ module esn_core
     output logic                             dma_bin_read_req_ready_o,
     input  dma_req_t                         bin_dma_read_req_i,
     output logic                             dma_bin_read_valid_o,
-    output beat_t                            dma_bin_read_data_o
+    output beat_t                            dma_bin_read_data_o,
+    output logic                             dma_bin_read_error_o
 );
 
   // Global control
@@ -329,6 +330,7 @@ module esn_core
       && !bin_dma_read_req_valid_i;
   assign dma_bin_read_valid_o = dma_client_read_valid[RdDescriptor];
   assign dma_bin_read_data_o = dma_client_read_data;
+  assign dma_bin_read_error_o = dma_seq_error;
 
   // Binner scan writes
   assign client_dma_write_req_valid[WrBinner] = bin_dma_write_req_valid_i;

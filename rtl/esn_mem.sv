@@ -129,7 +129,8 @@ module esn_mem
       .dma_bin_read_req_ready_o(),
       .bin_dma_read_req_i('0),
       .dma_bin_read_valid_o(),
-      .dma_bin_read_data_o()
+      .dma_bin_read_data_o(),
+      .dma_bin_read_error_o()
   );
 
 endmodule

@@ -91,6 +91,7 @@ module esn_sensor
   dma_req_t bin_dma_read_req;
   logic dma_bin_read_valid;
   beat_t dma_bin_read_data;
+  logic dma_bin_read_error;
 
   esn_sync_reset u_sync_reset (
       .clk_i      (clk_i),
@@ -174,7 +175,8 @@ module esn_sensor
       .dma_bin_read_req_ready_o(dma_bin_read_req_ready),
       .bin_dma_read_req_i(bin_dma_read_req),
       .dma_bin_read_valid_o(dma_bin_read_valid),
-      .dma_bin_read_data_o(dma_bin_read_data)
+      .dma_bin_read_data_o(dma_bin_read_data),
+      .dma_bin_read_error_o(dma_bin_read_error)
   );
 
   esn_binner u_binner (
@@ -219,7 +221,8 @@ module esn_sensor
       .dma_bin_read_req_ready_i(dma_bin_read_req_ready),
       .bin_dma_read_req_o(bin_dma_read_req),
       .dma_bin_read_valid_i(dma_bin_read_valid),
-      .dma_bin_read_data_i(dma_bin_read_data)
+      .dma_bin_read_data_i(dma_bin_read_data),
+      .dma_bin_read_error_i(dma_bin_read_error)
   );
 
 endmodule

@@ -558,6 +558,7 @@ module esn_bind;
       .read_req_valid_i   (bin_dma_read_req_valid_o),
       .read_req_ready_i   (dma_bin_read_req_ready_i),
       .read_req_i         (bin_dma_read_req_o),
+      .read_error_i       (dma_bin_read_error_i),
       .sweeping_i         (scan_intake_sweeping),
       .sweep_active_i     (u_scan.sweep_q),
       .scan_reading_i     (u_scan.read_issue),

@@ -24,6 +24,7 @@ module esn_binner_chk
     input logic              read_req_valid_i,
     input logic              read_req_ready_i,
     input dma_req_t          read_req_i,
+    input logic              read_error_i,
     // Bitmaps
     input logic              sweeping_i,
     input logic              sweep_active_i,
@@ -95,6 +96,26 @@ module esn_binner_chk
   cls_empty_at_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !m_axis_cls_tvalid_o)
   else $error("class word still presented when the flush ended");
+
+  // After an error response no new class word is presented until the flush has cleared the
+  // frame, and a word already presented is the last one
+  logic read_error_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_error_seen_q <= 1'b0;
+    end else if (clear_i) begin
+      read_error_seen_q <= 1'b0;
+    end else if (read_error_i) begin
+      read_error_seen_q <= 1'b1;
+    end
+  end
+
+  cls_no_word_after_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (read_error_i || read_error_seen_q) && !clear_i &&
+      (!m_axis_cls_tvalid_o || m_axis_cls_tready_i) |=> !m_axis_cls_tvalid_o)
+  else $error("class word presented after an error response");
 
   // Scan writes: request and data held until taken, unless a flush drops them
   write_req_held :

@@ -19,6 +19,7 @@ module tb_binner;
   localparam int unsigned MaxCycles = 400000;
   localparam int unsigned WatchdogCycles = 4 * MaxCycles;
   localparam int unsigned QuietCycles = 16;
+  localparam int unsigned ErrorFrames = 3;
 
   // Register words
   localparam int unsigned RegCtrl = 'h00;
@@ -66,6 +67,7 @@ module tb_binner;
   logic read_req_ready;
   dma_req_t read_req;
   logic read_valid;
+  logic read_error;
   beat_t read_data;
   logic result_pulse;
   logic apb_start;
@@ -118,7 +120,8 @@ module tb_binner;
       .dma_bin_read_req_ready_i  (read_req_ready),
       .bin_dma_read_req_o        (read_req),
       .dma_bin_read_valid_i      (read_valid),
-      .dma_bin_read_data_i       (read_data)
+      .dma_bin_read_data_i       (read_data),
+      .dma_bin_read_error_i      (read_error)
   );
 
   int unsigned errors = 0;
@@ -128,11 +131,25 @@ module tb_binner;
   logic data_stall;
   logic read_stall;
 
+  // Some class frames meet a consumer that takes nothing for thousands of cycles
+  int unsigned cls_stall_left = 0;
+  int unsigned long_stalls = 0;
+  logic long_stall_seen = 1'b0;
+
   always @(negedge clk_i) begin
     req_stall  <= ($urandom_range(3) == 0);
     data_stall <= ($urandom_range(4) == 0);
     read_stall <= ($urandom_range(2) == 0);
-    cls_tready <= ($urandom_range(3) != 0);
+    if (cls_stall_left != 0) begin
+      cls_tready <= 1'b0;
+      cls_stall_left--;
+      if (cls_tvalid && !long_stall_seen) begin
+        long_stall_seen = 1'b1;
+        long_stalls++;
+      end
+    end else begin
+      cls_tready <= ($urandom_range(3) != 0);
+    end
   end
 
   // Write sink: one request at a time, random data stalls, a response some cycles after the last
@@ -191,8 +208,17 @@ module tb_binner;
 
   assign read_req_ready = !read_stall;
 
+  // A frame may have one beat answered with an error. Its data are inverted, so that a word taken
+  // from it also fails the compare, and the error follows in the next cycle as the DMA reports it.
+  int error_beat = -1;
+  int unsigned frame_beats = 0;
+  logic beat_errored = 1'b0;
+  int unsigned frame_words_taken = 0;
+
   always @(posedge clk_i) begin
     read_valid <= 1'b0;
+    beat_errored <= 1'b0;
+    read_error <= beat_errored && read_valid;
     if (rst_ni && clear) begin
       read_addr.delete();
       read_beats.delete();
@@ -206,6 +232,11 @@ module tb_binner;
         read_data <= count_memory.exists(
             read_addr[0][31:4]
         ) ? count_memory[read_addr[0][31:4]] : 'x;
+        if (frame_beats == error_beat) begin
+          read_data <= ~count_memory[read_addr[0][31:4]];
+          beat_errored <= 1'b1;
+        end
+        frame_beats++;
         read_addr[0]  = read_addr[0] + 16;
         read_beats[0] = read_beats[0] - 1;
         if (read_beats[0] == 0) begin
@@ -379,6 +410,9 @@ module tb_binner;
   int unsigned apb_starts = 0;
   int unsigned class_frames = 0;
   int unsigned class_frames_done = 0;
+  int unsigned class_errors = 0;
+  int unsigned error_frames = 0;
+  logic error_window = 1'b0;
   logic [31:0] class_expected[$];
 
   // Like the register file, a software start takes the cycle and the binner's request waits
@@ -429,7 +463,7 @@ module tb_binner;
             countdown <= countdown - 1;
             if (countdown == 1) begin
               first_layer_done <= 1'b1;
-              if ($urandom_range(1) == 0) begin
+              if (error_window || $urandom_range(1) == 0) begin
                 int unsigned channels;
                 addr_t base;
                 channels = $urandom_range(40, 1);
@@ -444,6 +478,15 @@ module tb_binner;
                   count_memory[base[31:4]+word/4] = beat;
                   if (word < channels) class_expected.push_back(count);
                 end
+                frame_beats = 0;
+                frame_words_taken = 0;
+                error_beat = -1;
+                if (error_window && error_frames < ErrorFrames) begin
+                  error_beat = $urandom_range((channels + 3) / 4 - 1);
+                  error_frames++;
+                end
+                if ($urandom_range(3) == 0) cls_stall_left = $urandom_range(6000, 2000);
+                long_stall_seen = 1'b0;
                 class_start <= 1'b1;
                 class_base <= base;
                 class_channels <= ChannelWidth'(channels);
@@ -469,6 +512,12 @@ module tb_binner;
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (cls_tvalid && cls_tready) begin
+        if (error_beat >= 0 && frame_words_taken >= 4 * error_beat) begin
+          $error("class word %0d taken, beat %0d of the frame was answered with an error",
+                 frame_words_taken, error_beat);
+          errors++;
+        end
+        frame_words_taken++;
         if (class_expected.size() == 0) begin
           $error("class word %h with no frame", cls_tdata);
           errors++;
@@ -498,6 +547,7 @@ module tb_binner;
   } origin_t;
 
   origin_t ref_origin = '0;
+  logic ref_running = 1'b0;
   chain_result_t ref_result = '0;
   origin_t ref_result_origin = '0;
   logic ref_result_class = 1'b0;
@@ -505,34 +555,54 @@ module tb_binner;
   logic [2:0] ref_error_code = '0;
   origin_t ref_error_origin = '0;
   int unsigned error_clear_meets_end = 0;
+  int unsigned idle_flush_ends = 0;
+
+  // A chain ends in the cycle after the end input, when DONE or ERROR first reads as set, and the
+  // copy takes the values of the end input's cycle
+  logic staged = 1'b0;
+  chain_result_t staged_result;
+  origin_t staged_origin;
+  logic staged_class;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       logic error_clear;
       error_clear = regs_write && (regs_index == 5'(RegResError));
-      if (result_pulse !== chain_end) begin
-        $error("RESULT pulse %b at chain end %b", result_pulse, chain_end);
+      if (result_pulse !== staged) begin
+        $error("RESULT pulse %b, a chain end was %0s staged", result_pulse, staged ? "" : "not");
         errors++;
       end
-      if (chain_end) begin
-        ref_result = chain_result;
-        ref_result_origin = ref_origin;
-        ref_result_class = class_done && (chain_result.err_code == ErrNone);
+      if (staged) begin
+        ref_result = staged_result;
+        ref_result_origin = staged_origin;
+        ref_result_class = staged_class;
         ref_chains++;
       end
-      if (chain_end && chain_result.err_code != ErrNone && error_clear) error_clear_meets_end++;
-      if (chain_end && chain_result.err_code != ErrNone &&
+      if (staged && staged_result.err_code != ErrNone && error_clear) error_clear_meets_end++;
+      if (staged && staged_result.err_code != ErrNone &&
           (error_clear || ref_error_code == '0)) begin
-        ref_error_code   = 3'(chain_result.err_code);
-        ref_error_origin = ref_origin;
+        ref_error_code   = 3'(staged_result.err_code);
+        ref_error_origin = staged_origin;
       end else if (error_clear) begin
         ref_error_code   = '0;
         ref_error_origin = '0;
       end
+      staged = chain_end;
+      if (chain_end) begin
+        staged_result = chain_result;
+        if (!ref_running) begin
+          staged_result.layers_done = '0;
+          idle_flush_ends++;
+        end
+        staged_origin = ref_origin;
+        staged_class  = class_done && (chain_result.err_code == ErrNone);
+      end
       if (chain_start) begin
-        ref_origin = '{binner: start_ready, set: start_ready && next_set};
+        ref_origin  = '{binner: start_ready, set: start_ready && next_set};
+        ref_running = 1'b1;
       end else if (chain_end) begin
-        ref_origin = '0;
+        ref_origin  = '0;
+        ref_running = 1'b0;
       end
     end
   end
@@ -595,6 +665,14 @@ module tb_binner;
   // Result thread: ends chains that wait for it, sometimes together with a RES_ERROR clear, starts
   // chains from software, writes read-only result words and reads the copy back
   logic stimulus_done = 1'b0;
+  int unsigned clear_at;
+
+  // A RES_ERROR write in the current cycle, dropped by the caller at the next negedge
+  task automatic write_result_error();
+    regs_write = 1'b1;
+    regs_index = 5'(RegResError);
+    regs_wdata = $urandom;
+  endtask
 
   initial begin
     chain_end_drive = 1'b0;
@@ -611,14 +689,14 @@ module tb_binner;
               random_result(($urandom_range(1) == 0) ? ErrNone : err_code_e'($urandom_range(7, 1)));
           chain_end_drive = 1'b1;
           stop = (chain_result.err_code != ErrNone);
-          if ($urandom_range(2) == 0) begin
-            regs_write = 1'b1;
-            regs_index = 5'(RegResError);
-            regs_wdata = $urandom;
-          end
+          clear_at = $urandom_range(3);
+          if (clear_at == 0) write_result_error();
           @(negedge clk_i);
           chain_end_drive = 1'b0;
           stop = 1'b0;
+          regs_write = 1'b0;
+          if (clear_at == 1) write_result_error();
+          @(negedge clk_i);
           regs_write = 1'b0;
           check_results("chain end");
         end
@@ -640,9 +718,14 @@ module tb_binner;
   // ends with the error two cycles later. With no chain running it is the binner's own flush.
   int unsigned flushes = 0;
 
-  task automatic flush(err_code_e code);
-    bus.get(1);
-    @(negedge clk_i);
+  task automatic flush(err_code_e code, bit from_idle);
+    forever begin
+      while (from_idle && chain_state != ChainIdle) @(negedge clk_i);
+      bus.get(1);
+      @(negedge clk_i);
+      if (!from_idle || chain_state == ChainIdle) break;
+      bus.put(1);
+    end
     flushing = 1'b1;
     repeat ($urandom_range(30, 3)) @(negedge clk_i);
     while (cls_tvalid) @(negedge clk_i);
@@ -663,6 +746,33 @@ module tb_binner;
     flushes++;
     check_results("flush");
     bus.put(1);
+  endtask
+
+  // An error response on the count read-back stops the chain through a flush. Error frames are
+  // only made while the stream is quiet, because the flush drops words that wait in the queue,
+  // which the reference has already binned.
+  initial begin
+    wait (rst_ni);
+    forever begin
+      @(posedge clk_i);
+      if (read_error) begin
+        repeat ($urandom_range(24)) @(negedge clk_i);
+        flush(ErrAxiRead, 1'b0);
+        class_errors++;
+      end
+    end
+  end
+
+  task automatic class_error_window();
+    error_window = 1'b1;
+    error_frames = 0;
+    for (int cycle = 0; cycle < 100000 && (error_frames < ErrorFrames || chain_state != ChainIdle);
+         cycle++) begin
+      @(negedge clk_i);
+      if (chain_state == ChainIdle && !start_valid && !apb_start_request && error_frames < ErrorFrames)
+        apb_start_request = 1'b1;
+    end
+    error_window = 1'b0;
   endtask
 
   // Words stop, and the queue is empty once no word has been held for a while
@@ -760,7 +870,8 @@ module tb_binner;
           toggles++;
           bus.put(1);
         end
-        3: flush(($urandom_range(1) == 0) ? ErrAborted : ErrAxiWrite);
+        2: class_error_window();
+        3: flush(($urandom_range(1) == 0) ? ErrAborted : ErrAxiWrite, phase >= 4);
         default: ;
       endcase
     end
@@ -803,18 +914,20 @@ module tb_binner;
     end
     bus.put(1);
 
-    if (starts < 6 || toggles == 0 || flushes == 0 || class_frames_done < 2 || ref_chains < 8) begin
+    if (starts < 6 || toggles == 0 || flushes == 0 || idle_flush_ends == 0 || class_frames_done < 2 ||
+        ref_chains < 8 || class_errors < 2 || long_stalls == 0) begin
       $error(
-          "too little exercised: %0d starts, %0d toggles, %0d flushes, %0d class frames, %0d chains",
-          starts, toggles, flushes, class_frames_done, ref_chains);
+          "too little exercised: %0d starts, %0d toggles, %0d flushes (%0d from idle), %0d class frames, %0d chains, %0d read errors, %0d long class stalls",
+          starts, toggles, flushes, idle_flush_ends, class_frames_done, ref_chains, class_errors,
+          long_stalls);
       errors++;
     end
 
     if (errors == 0) begin
       $display(
-          "PASS tb_binner: %0d binner starts, %0d software starts, %0d chains, %0d class frames of %0d, %0d enable toggles, %0d flushes, %0d error clears at a chain end, %0d events",
+          "PASS tb_binner: %0d binner starts, %0d software starts, %0d chains, %0d class frames of %0d, %0d enable toggles, %0d flushes (%0d from idle), %0d read errors in class frames, %0d long class stalls, %0d error clears at a chain end, %0d events",
           starts, apb_starts, ref_chains, class_frames_done, class_frames, toggles, flushes,
-          error_clear_meets_end, ref_events);
+          idle_flush_ends, class_errors, long_stalls, error_clear_meets_end, ref_events);
     end else begin
       $display("FAIL tb_binner: %0d errors", errors);
     end
