@@ -840,6 +840,11 @@ that is open or, with none open, the one the next word will open. While
 ``ENABLE`` is clear they read as zero, the counters hold, and a full set
 stays full until its chain releases it or the binner is enabled.
 ``BIN_STATUS.SWEEPING`` is also set during the sweep after a flush.
+``BIN_STATUS.HELD`` shows the cycle before the first access cycle of the
+read. It counts a word as held in every cycle in which it waits for a busy
+bitmap and also in the cycle in which it closes a window while the next
+window's bitmap is still busy, so it does not drop between two waits of the
+same word.
 ``BIN_BACKWARD`` counts markers as well as events, and ``BIN_EVENTS`` counts
 an event whose bit is already set.
 Settings outside their ranges give undefined results. ``BIN_STATUS`` bit 0

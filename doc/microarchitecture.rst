@@ -625,9 +625,14 @@ head word is judged in one cycle against the window start ``s`` and the
 window end ``e = s + L``: ``ts - s`` negative (bit 31 set) is backwards, and
 ``ts - e`` non-negative is past the end. Both are single 32-bit subtracts and
 need no compare against ``L``, because ``L`` is below 2^31. A close moves
-``s`` to ``e`` and ``e`` to ``e + L``, which is kept one cycle behind in its
-own register. The cycle after an open or a close is therefore a settle cycle
-in which no word is judged, so a far jump closes one window every two cycles.
+``s`` to ``e`` and ``e`` to ``e + L``, which is kept in its own register and
+summed again in the cycle after the close. That cycle is therefore a settle
+cycle in which no word is judged, so a far jump closes one window every two
+cycles. An open sums ``ts + L`` and ``ts + 2L`` side by side, so the word
+behind the opening one is judged in the next cycle, and every word that
+closes nothing is binned in the cycle after it reaches the head of the queue.
+The idle timeout's closing cycle counts from that binning cycle. ``HELD`` is
+registered after the close decision, which comes after the 32-bit subtract.
 
 A binned event leaves as a registered bit write (bitmap, row, polarity,
 column) and reaches the RAM one cycle after it was judged. The idle counter

@@ -168,7 +168,7 @@ module esn_binner_intake
       fill_bitmap_q <= 1'b0;
       window_q <= '0;
     end else begin
-      settle_q <= open_window || close_by_word;
+      settle_q <= close_by_word;
       if (open_window) begin
         open_q <= 1'b1;
       end
@@ -187,23 +187,24 @@ module esn_binner_intake
     end
   end
 
-  // Window bounds. The end of the following window is summed in the cycle after the end moves,
-  // which is why a judgement waits out that cycle.
+  // Window bounds. An open sums both ends from the timestamp, so the next word is judged in the
+  // following cycle. After a close the end of the following window is summed in the cycle after
+  // the end moves, which is why a judgement waits out that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q <= '0;
       end_q <= '0;
       end_next_q <= '0;
     end else begin
-      if (settle_q) begin
-        end_next_q <= end_q + regs_all_cfg_i.window;
-      end
       if (open_window) begin
         start_q <= head.timestamp;
-        end_q   <= head.timestamp + regs_all_cfg_i.window;
+        end_q <= head.timestamp + regs_all_cfg_i.window;
+        end_next_q <= head.timestamp + {regs_all_cfg_i.window[30:0], 1'b0};
       end else if (close_by_word) begin
         start_q <= end_q;
         end_q   <= end_next_q;
+      end else if (settle_q) begin
+        end_next_q <= end_q + regs_all_cfg_i.window;
       end
     end
   end
@@ -234,7 +235,17 @@ module esn_binner_intake
   assign intake_regs_backward_o = drop_backward && !restart;
   assign intake_regs_range_o = bin_word && !head.marker && !in_range && !restart;
   assign intake_regs_window_o = intake_scan_close_o;
-  assign intake_regs_held_o = regs_all_enable_i && head_valid && !bitmap_free;
+  // HELD is registered, because the close decision comes after the 32-bit subtract. A word that
+  // closes a window and then needs a busy bitmap counts as held in the close cycle, so that HELD
+  // does not drop for one cycle between two waits of the same word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intake_regs_held_o <= 1'b0;
+    end else begin
+      intake_regs_held_o <= regs_all_enable_i && head_valid && !restart &&
+          (!bitmap_free || (close_by_word && scan_intake_bitmap_busy_i[!fill_bitmap_q]));
+    end
+  end
   assign intake_regs_window_tag_o = window_q;
 
 endmodule
