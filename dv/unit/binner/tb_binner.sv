@@ -819,6 +819,113 @@ module tb_binner;
     end
   endtask
 
+  // Idle timeout. A word taken in or before the closing cycle of the timeout stays in the open
+  // window, and a word taken in a later cycle opens a new one. Cycles are counted by the edges
+  // seen so far, so a word driven while tb_cycle is n is taken in cycle n.
+  localparam int unsigned IdleCycles = 400;
+  localparam int unsigned IdleTrials = 16;
+
+  longint unsigned tb_cycle = 0;
+  int unsigned idle_offsets[int];
+
+  always @(posedge clk_i) tb_cycle <= tb_cycle + 1;
+
+  task automatic restart_with_idle(int unsigned cycles);
+    bus.get(1);
+    write_reg(RegCtrl, 0);
+    expected.delete();
+    ref_open = 1'b0;
+    write_reg(3, cycles);
+    write_reg(RegCtrl, 1);
+    next_set = 1'b0;
+    ref_events = 0;
+    ref_backward = 0;
+    ref_range = 0;
+    toggles++;
+    bus.put(1);
+  endtask
+
+  task automatic wait_status_clear(logic [31:0] mask);
+    logic [31:0] status;
+    do begin
+      bus.get(1);
+      read_reg(RegStatus, status);
+      bus.put(1);
+    end while ((status & mask) != '0);
+  endtask
+
+  task automatic wait_unheld();
+    wait_status_clear(32'h8);
+  endtask
+
+  // One word taken in exactly the given cycle, which must find tready high
+  task automatic take_at(logic [63:0] word, longint unsigned target);
+    while (tb_cycle < target) @(negedge clk_i);
+    if (tb_cycle != target || !aer_tready) begin
+      $error("idle word for cycle %0d: cycle %0d, tready %b", target, tb_cycle, aer_tready);
+      errors++;
+    end
+    aer_tvalid = 1'b1;
+    aer_tdata  = word;
+    @(posedge clk_i);
+    reference_word(word);
+    @(negedge clk_i);
+    aer_tvalid = 1'b0;
+  endtask
+
+  function automatic logic [63:0] idle_event(int unsigned column, int unsigned row);
+    logic [63:0] word;
+    word = '0;
+    word[31:0] = now;
+    word[40:32] = 9'(column);
+    word[49:41] = 9'(row);
+    return word;
+  endfunction
+
+  task automatic idle_step();
+    restart_with_idle(IdleCycles);
+    for (int trial = 0; trial < IdleTrials; trial++) begin
+      int offset;
+      bit right_after_open;
+      longint unsigned taken;
+      offset = trial % 4 - 1;
+      right_after_open = (trial / 4) % 2 == 1;
+
+      // Let the window close on its own, then open one and bin a word into it, either some
+      // cycles later or in the cycle after the opening word. In the latter case both sets are
+      // let go empty first, so that no bitmap is busy and the opening word is not held.
+      wait_unheld();
+      repeat (IdleCycles + 50) @(negedge clk_i);
+      ref_open = 1'b0;
+      if (right_after_open) begin
+        wait_status_clear(32'h6);
+        repeat (300) @(negedge clk_i);
+      end
+      take_at(idle_event(0, trial % Height), tb_cycle);
+      if (!right_after_open) begin
+        wait_unheld();
+        repeat (8) @(negedge clk_i);
+      end
+      taken = tb_cycle;
+      take_at(idle_event(1, trial % Height), taken);
+
+      // The last word was binned in the next cycle, so the window closes IdleCycles later
+      if (offset >= 1) begin
+        while (tb_cycle < taken + 1 + IdleCycles + longint'(offset)) @(negedge clk_i);
+        ref_open = 1'b0;
+      end
+      take_at(idle_event(2, trial % Height), taken + 1 + IdleCycles + longint'(offset));
+      idle_offsets[offset]++;
+    end
+    wait_unheld();
+    repeat (IdleCycles + 50) @(negedge clk_i);
+    ref_open = 1'b0;
+
+    // Every complete inference of the step starts before the timeout is switched off again
+    for (int cycle = 0; cycle < 200000 && expected.size() >= Timesteps; cycle++) @(negedge clk_i);
+    restart_with_idle(0);
+  endtask
+
   // Stimulus
   logic [31:0] now;
   logic [31:0] counters[3];
@@ -854,6 +961,7 @@ module tb_binner;
       send_words(PhaseWindows + $urandom_range(PhaseWindows));
       quiesce();
       unique case (phase % 4)
+        0: if (phase > 0) idle_step();
         1: begin
           // Disable and enable: windows and full sets not yet started are dropped, and the
           // counters start again
@@ -915,7 +1023,7 @@ module tb_binner;
     bus.put(1);
 
     if (starts < 6 || toggles == 0 || flushes == 0 || idle_flush_ends == 0 || class_frames_done < 2 ||
-        ref_chains < 8 || class_errors < 2 || long_stalls == 0) begin
+        ref_chains < 8 || class_errors < 2 || long_stalls == 0 || idle_offsets.size() != 4) begin
       $error(
           "too little exercised: %0d starts, %0d toggles, %0d flushes (%0d from idle), %0d class frames, %0d chains, %0d read errors, %0d long class stalls",
           starts, toggles, flushes, idle_flush_ends, class_frames_done, ref_chains, class_errors,
