@@ -356,16 +356,28 @@ waiting inference must show a full set.
 
 The binner's unit testbench (``dv/unit/binner/tb_binner.sv``, ``make
 unit-binner``) stands in for the core. It takes the binner's start requests at
-random, ends chains with random register values and error codes, sometimes in
-the cycle of a ``RES_ERROR`` write, starts chains as software would, sends
-class frames from a count memory under random ``tready``, and runs flushes
-(tready held, the class word on the port taken, the clear, then the error) and
-disable and enable cycles between bursts of words. It compares the regions
-and chain bases at every start, every class word and its ``tlast``, the frame
-end, every chain result word after every chain end, and the binner counters
-after the last enable. It reads the design only through its ports and
-registers. ``IRQ_STATUS.RESULT`` and ``OVERRUN`` are set in ``esn_regs`` and
-are not part of this testbench.
+random, ends chains with random register values and error codes, with a
+``RES_ERROR`` write in the end input's cycle or in the chain end cycle after
+it, starts chains as software would, sends class frames from a count memory
+under random ``tready``, and runs flushes (tready held, the class word on the
+port taken, the clear, then the error) and disable and enable cycles between
+bursts of words. One flush in every run starts with no chain running, as
+after a scan's write error. About one class frame in four meets a consumer
+that takes nothing for 2,000 to 6,000 cycles, and the run fails unless a word
+waited through such a stall. While the stream is quiet, three frames have one
+count beat answered with an error (its data inverted, the error one cycle
+later as the DMA reports it) and end through a flush. A step with
+``BIN_IDLE = 400`` takes words one cycle before, in and one and two cycles
+after the cycle in which the timeout closes the window, after a word taken
+some cycles after the opening word or in the cycle right after it.
+
+It compares the regions and chain bases at every start, every class word and
+its ``tlast``, the frame end, that no word of an errored beat or a later beat
+is taken, the ``RESULT`` pulse and every chain result word after every chain
+end (with ``LAYERS_DONE`` zero for the flush from idle), and the binner
+counters after the last enable. It reads the design only through its ports
+and registers. ``IRQ_STATUS.RESULT`` and ``OVERRUN`` are set in ``esn_regs``
+and are not part of this testbench.
 
 The regions of a set are compared beat by beat over the whole region
 (``D + H * L_max`` beats), except after a scan that outlived a disable. The
