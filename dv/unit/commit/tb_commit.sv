@@ -105,7 +105,7 @@ module tb_commit;
         end
       end
     end
-    if (spu_valid) begin
+    if (rst_n && spu_valid) begin
       mask_entry_t stored;
       reads_seen++;
       stored = tile_entries[ctx_table[spu_read.ctx_slot].tile_slot][spu_read.ordinal];
@@ -169,11 +169,15 @@ module tb_commit;
     entry_valid <= 1'b0;
   endtask
 
+  // SEED moves the stimulus as well as the initial state, and seed 1 keeps the original stimulus
+  int unsigned seed;
+
   initial begin
     int   slot;
     int   contexts;
     logic back_to_back;
-    void'($urandom(Seed));
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(Seed + seed - 1));
     entry_valid = 1'b0;
     entry = '0;
     offer_valid = 1'b0;
@@ -265,8 +269,8 @@ module tb_commit;
     repeat (10) @(posedge clk);
     if (!idle) fail("commit not idle at the end");
     if (errors == 0) begin
-      $display("PASS tb_commit: %0d contexts, %0d psum reads, seed %h, %0d cycles", contexts,
-               reads_seen, Seed, cycle);
+      $display("PASS tb_commit: %0d contexts, %0d psum reads, seed %0d, %0d cycles", contexts,
+               reads_seen, seed, cycle);
       $finish;
     end else begin
       $display("FAIL tb_commit: %0d errors", errors);

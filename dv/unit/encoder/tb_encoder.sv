@@ -431,9 +431,13 @@ module tb_encoder;
     memory.delete();
   endtask
 
+  int unsigned seed;
+
   initial begin
     longint start;
-    void'($urandom(Seed));
+    // SEED moves the stimulus as well as the initial state, and seed 1 keeps the original stimulus
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(Seed + seed - 1));
     ready_percent = 100;
     gap_percent = 0;
     cfg = '0;
@@ -472,7 +476,7 @@ module tb_encoder;
       check_layer(layer);
     end
     if (errors == 0) begin
-      $display("PASS tb_encoder: %0d layers, seed %h, %0d cycles", NumLayers, Seed, cycle);
+      $display("PASS tb_encoder: %0d layers, seed %0d, %0d cycles", NumLayers, seed, cycle);
       $finish;
     end else begin
       $display("FAIL tb_encoder: %0d errors", errors);

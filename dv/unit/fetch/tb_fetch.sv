@@ -1089,7 +1089,11 @@ module tb_fetch_env
 
   // Test sequence
   initial begin
-    if (!$value$plusargs("tbseed=%d", extra_seed)) extra_seed = 0;
+    // SEED moves the stimulus as well as the initial state, and seed 1 keeps the original stimulus
+    if (!$value$plusargs("tbseed=%d", extra_seed)) begin
+      if (!$value$plusargs("verilator+seed+%d", extra_seed)) extra_seed = 1;
+      extra_seed -= 1;
+    end
     gen_state = 32'h9e3779b9 ^ ((Seed + extra_seed * 101) * 32'h85ebca6b);
     bus_state = 32'h7f4a7c15 ^ ((Seed + extra_seed * 101) * 32'hc2b2ae35);
     failures = 0;

@@ -60,10 +60,14 @@ module tb_fifo;
   end
 
   // Stimulus, with push and pop rates that change every few hundred cycles
+  int unsigned seed;
+
   initial begin
     int unsigned push_rate;
     int unsigned pop_rate;
-    void'($urandom(Seed));
+    // SEED moves the stimulus as well as the initial state, and seed 1 keeps the original stimulus
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(Seed + seed - 1));
     errors = 0;
     rst_n = 1'b0;
     clear = 1'b0;

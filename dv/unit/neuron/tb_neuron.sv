@@ -387,10 +387,14 @@ module tb_neuron;
     expected_bytes.delete();
   endtask
 
+  int unsigned seed;
+
   initial begin
     int passes;
     int membrane_rows;
-    void'($urandom(Seed));
+    // SEED moves the stimulus as well as the initial state, and seed 1 keeps the original stimulus
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(Seed + seed - 1));
     ready_percent = 100;
     cfg = '0;
     repeat (5) @(posedge clk);
@@ -436,7 +440,7 @@ module tb_neuron;
           cfg.classifier);
     end
     if (errors == 0) begin
-      $display("PASS tb_neuron: %0d runs, seed %h, %0d cycles", NumRuns, Seed, cycle);
+      $display("PASS tb_neuron: %0d runs, seed %0d, %0d cycles", NumRuns, seed, cycle);
       $finish;
     end else begin
       $display("FAIL tb_neuron: %0d errors", errors);

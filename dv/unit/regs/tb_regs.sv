@@ -475,7 +475,9 @@ module tb_regs_bench #(
     logic [31:0] latched_hi[NumWideCounters];
     logic [31:0] binner_expected[BinnerWords];
 
-    seed_value = $urandom(Seed);
+    // SEED moves the stimulus as well as the initial state, and seed 1 keeps the original stimulus
+    if (!$value$plusargs("verilator+seed+%d", seed_value)) seed_value = 1;
+    void'($urandom(Seed + seed_value - 1));
     errors = 0;
     checks = 0;
     hook_cycle = 0;

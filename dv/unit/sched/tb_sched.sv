@@ -126,7 +126,9 @@ module tb_sched;
 
   initial begin
     int unsigned seed_value;
-    seed_value = $urandom(Seed);
+    // SEED moves the stimulus as well as the initial state, and seed 1 keeps the original stimulus
+    if (!$value$plusargs("verilator+seed+%d", seed_value)) seed_value = 1;
+    void'($urandom(Seed + seed_value - 1));
     rst_n = 1'b0;
     core_all_clear = 1'b0;
     alloc_valid = 1'b0;

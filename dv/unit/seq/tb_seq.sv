@@ -1300,7 +1300,9 @@ module tb_seq;
   initial begin
     shape_t sh;
     int unsigned seed_value;
-    seed_value = $urandom(Seed);
+    // SEED moves the stimulus as well as the initial state, and seed 1 keeps the original stimulus
+    if (!$value$plusargs("verilator+seed+%d", seed_value)) seed_value = 1;
+    void'($urandom(Seed + seed_value - 1));
     errors = 0;
     checks = 0;
     cycle = 0;
@@ -1340,10 +1342,8 @@ module tb_seq;
     group_idle = '1;
     ready_percent = 70;
     reset_models();
-    rst_n = 1'b1;
-    @(negedge clk);
     rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
@@ -1597,8 +1597,9 @@ module tb_seq;
     if (cfg_loads < layers_completed)
       fail($sformatf("%0d settings strobes for %0d layers", cfg_loads, layers_completed));
     if (errors == 0 && layers_completed > 0) begin
-      $display("PASS tb_seq: %0d checks, %0d layers, %0d tiles (%0d resident, %0d streamed layers)",
-               checks, layers_completed, ref_tiles_total, ref_resident_layers, ref_streamed_layers);
+      $display("PASS tb_seq: seed %0d, %0d checks, %0d layers, %0d tiles (%0d resident, %0d streamed layers)",
+               seed_value, checks, layers_completed, ref_tiles_total, ref_resident_layers,
+               ref_streamed_layers);
       $finish;
     end else begin
       $display("FAIL tb_seq: %0d errors in %0d checks", errors, checks);
