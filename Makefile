@@ -49,9 +49,12 @@ TEST_PARTS := test-top model-check unit
 -include dv/tb/tb.mk
 -include dv/tb/sensor.mk
 
-# Each coverage run writes its own data file, named after its testbench and test
+# Each coverage run writes its own data file, named after its testbench and test. The top-level
+# builds with coverage compile without C++ optimization and leave the testbench and checker
+# sources uninstrumented, to keep the memory of each build low (see dv/cover/coverage.vlt).
 ifneq ($(COVERAGE),)
-TB_VFLAGS += $(COVERAGE_FLAGS)
+TB_VFLAGS += $(COVERAGE_FLAGS) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+  dv/cover/coverage.vlt
 RUNFLAGS_PLAIN := $(RUNFLAGS)
 TB_RUNFLAGS_PLAIN := $(TB_RUNFLAGS)
 RUNFLAGS = $(RUNFLAGS_PLAIN) +verilator+coverage+file+$(COVERAGE_DATA)/unit_$*.dat
@@ -125,9 +128,14 @@ cover-report:
 # unless its uncovered lines are listed in dv/cover/coverage_waivers.tsv.
 COVERAGE_MIN ?= 90
 
+# The two top-level testbenches are built one after the other before the lists run, because
+# each build with coverage needs several GB.
+COVERAGE_MAKE = $(MAKE) --no-print-directory BUILD=$(BUILD)/coverage COVERAGE=1
+
 coverage:
 	@rm -rf $(BUILD)/coverage/data && mkdir -p $(BUILD)/coverage/data
-	@status=0; $(MAKE) --no-print-directory BUILD=$(BUILD)/coverage COVERAGE=1 test || status=1; \
+	@status=0; $(COVERAGE_MAKE) tb-build && $(COVERAGE_MAKE) sensor-build || status=1; \
+	  $(COVERAGE_MAKE) test || status=1; \
 	  $(PYTHON) dv/cover/coverage_summary.py --data $(BUILD)/coverage/data \
 	    --merged $(BUILD)/coverage/merged.dat --sources $(call top_files,esn_mem) \
 	    $(call top_files,esn_sensor) --waivers dv/cover/coverage_waivers.tsv \
@@ -136,9 +144,12 @@ coverage:
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the sources
 # (MUTANTS=m01,m02 picks rows). mutants-ci takes the rows marked for CI. The script takes a
-# job slot from make for each row it runs beside its first.
+# job slot from make for each row it runs beside its first. ROW_JOBS sets the compile jobs of
+# each row's own build, for rows of the tops run one at a time (JOBS=1 ROW_JOBS=2).
+ROW_JOBS ?= 1
+
 mutants mutants-ci:
-	+$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/$@ --jobs $(JOBS) \
+	+$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/$@ --jobs $(JOBS) --row-jobs $(ROW_JOBS) \
 	  $(if $(filter mutants-ci,$@),--ci) $(if $(MUTANTS),--only $(MUTANTS))
 
 # Proofs: every task of every dv/formal/<harness>/<harness>.sby, each under its own sby timeout

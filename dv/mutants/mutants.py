@@ -269,7 +269,7 @@ def execute(command, log_path, limit):
             return None
 
 
-def run_one(row, build, limit):
+def run_one(row, build, limit, row_jobs=1):
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     source = work / "src"
@@ -287,7 +287,8 @@ def run_one(row, build, limit):
     start = time.time()
     if row["status"] == "equivalent":
         return prove(row, source, work, limit), time.time() - start
-    command = ["make", "-C", str(source), "BUILD=" + str(work / "build"), "JOBS=1", row["test"]]
+    command = ["make", "-C", str(source), "BUILD=" + str(work / "build"), f"JOBS={row_jobs}",
+               row["test"]]
     status = execute(command, work / "run.log", limit)
     if status is None:
         return "timeout", time.time() - start
@@ -317,11 +318,50 @@ def run_one(row, build, limit):
     return "error", seconds
 
 
+def yosys(script, work, name, limit):
+    (work / f"{name}.ys").write_text("\n".join(script) + "\n")
+    return execute(["yosys", "-q", "-l", str(work / f"{name}.log"), str(work / f"{name}.ys")],
+                   work / f"{name}.out", limit)
+
+
 def prove(row, source, work, limit):
+    # A row with a harness in dv/mutants/proofs is proved against the contract of the module's
+    # callers that the harness assumes, on the original and on the mutated sources
+    top = pathlib.Path(row["file"]).stem
+    harness = ROOT / "dv" / "mutants" / "proofs" / (row["id"] + ".sv")
+    if harness.exists():
+        for name, root in (("gold", ROOT), ("gate", source)):
+            files = " ".join(str(root / path) for path in rtl_sources())
+            status = yosys([f"read_slang --top {harness.stem}_contract {files} {harness}",
+                            f"prep -top {harness.stem}_contract", "flatten", "chformal -lower",
+                            "sat -set-assumes -prove-asserts -verify"], work, f"contract_{name}",
+                           limit)
+            if status is None:
+                return "timeout"
+            if status != 0:
+                return "error" if name == "gold" else "unproved"
+        return "equivalent"
+
+    # The same netlist after elaboration and constant folding is the cheapest proof, and it does
+    # not map the RAM models
+    netlists = []
+    for name, root in (("gold", ROOT), ("gate", source)):
+        files = " ".join(str(root / path) for path in rtl_sources())
+        status = yosys([f"read_slang --top {top} {files}", f"hierarchy -top {top}", "proc",
+                        "opt -full", "opt_clean -purge", "attrmap -remove src",
+                        "attrmap -modattr -remove src", f"write_rtlil {work / name}.il"],
+                       work, f"netlist_{name}", limit)
+        if status is None:
+            return "timeout"
+        if status != 0:
+            return "error"
+        netlists.append((work / f"{name}.il").read_text())
+    if netlists[0] == netlists[1]:
+        return "equivalent"
+
     # Combinational equivalence of the mutated module with the original, their flops matched by
     # name: every matched net must follow from the matched nets and inputs that feed it. The
     # rest of the design is left out, so a fault that only unreachable states expose fails.
-    top = pathlib.Path(row["file"]).stem
     script = []
     for name, root in (("gold", ROOT), ("gate", source)):
         files = " ".join(str(root / path) for path in rtl_sources())
@@ -330,9 +370,7 @@ def prove(row, source, work, limit):
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
                "equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_simple",
                "equiv_status -assert"]
-    (work / "proof.ys").write_text("\n".join(script) + "\n")
-    status = execute(["yosys", "-q", "-l", str(work / "proof.log"), str(work / "proof.ys")],
-                     work / "proof.out", limit)
+    status = yosys(script, work, "proof", limit)
     if status is None:
         return "timeout"
     if status < 0:
@@ -381,7 +419,7 @@ def run(args):
     def run_in_slot(row):
         token = slots.take()
         try:
-            return run_one(row, build, args.timeout)
+            return run_one(row, build, args.timeout, args.row_jobs)
         finally:
             slots.give(token)
 
@@ -413,6 +451,8 @@ def main():
     running.add_argument("--build", required=True)
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--timeout", type=int, default=2400)
+    running.add_argument("--row-jobs", type=int, default=1,
+                         help="compile jobs of each row's own build")
     running.add_argument("--ci", action="store_true", help="only rows marked for CI")
     running.add_argument("--only", help="comma-separated row ids")
     args = parser.parse_args()
