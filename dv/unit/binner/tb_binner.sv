@@ -491,6 +491,48 @@ module tb_binner;
     end
   end
 
+  // Class read-back requests, from the ports. A beat counts as held from its request until its
+  // last word is loaded onto the port, which shows one cycle later. The unit must ask for more
+  // whenever four more beats fit in its eight-beat queue and beats of the frame are left.
+  localparam int unsigned ClassQueueBeats = 8;
+  localparam int unsigned ClassRequestBeats = 4;
+
+  logic class_open = 1'b0;
+  int unsigned class_frame_beats;
+  int unsigned class_frame_words;
+  int unsigned class_requested;
+  int unsigned class_taken;
+  int unsigned class_owed_half_held = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || flushing || clear) begin
+      class_open <= 1'b0;
+    end else if (class_start) begin
+      class_open <= 1'b1;
+      class_frame_words = int'(class_channels);
+      class_frame_beats = (class_frame_words + 3) / 4;
+      class_requested = 0;
+      class_taken = 0;
+    end else if (class_open) begin
+      int unsigned loaded;
+      int unsigned popped;
+      int unsigned held;
+      loaded = class_taken + (cls_tvalid ? 1 : 0);
+      popped = (loaded == class_frame_words) ? class_frame_beats : loaded / 4;
+      held = class_requested - popped;
+      if (class_requested < class_frame_beats && held + ClassRequestBeats <= ClassQueueBeats) begin
+        if (held + ClassRequestBeats == ClassQueueBeats) class_owed_half_held++;
+        if (!read_req_valid) begin
+          $error("class read request withheld with %0d beats held and %0d of %0d requested",
+                 held, class_requested, class_frame_beats);
+          errors++;
+        end
+      end
+      if (read_req_valid && read_req_ready) class_requested += int'(read_req.beats);
+      if (cls_tvalid && cls_tready) class_taken++;
+    end
+  end
+
   // Result reference
   typedef struct packed {
     logic binner;
@@ -803,10 +845,11 @@ module tb_binner;
     end
     bus.put(1);
 
-    if (starts < 6 || toggles == 0 || flushes == 0 || class_frames_done < 2 || ref_chains < 8) begin
+    if (starts < 6 || toggles == 0 || flushes == 0 || class_frames_done < 2 || ref_chains < 8 ||
+        class_owed_half_held == 0) begin
       $error(
-          "too little exercised: %0d starts, %0d toggles, %0d flushes, %0d class frames, %0d chains",
-          starts, toggles, flushes, class_frames_done, ref_chains);
+          "too little exercised: %0d starts, %0d toggles, %0d flushes, %0d class frames, %0d chains, %0d requests owed with half the queue held",
+          starts, toggles, flushes, class_frames_done, ref_chains, class_owed_half_held);
       errors++;
     end
 
