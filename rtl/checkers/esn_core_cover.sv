@@ -175,7 +175,7 @@ module esn_core_cover
     end
   end
 
-  // Errors by the state they land in, aborts by state
+  // Errors by the state they land in, ABORT writes by state
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (flush_start_i) begin

@@ -12,7 +12,8 @@ module esn_cover_bind;
       .flush_code_i    (u_seq.flush_code),
       .desc_fail_i     (u_seq.desc_fail),
       .desc_code_i     (u_seq.desc_code),
-      .abort_i         (regs_seq_abort),
+      // Every ABORT write counts, including one while idle, which the registers drop
+      .abort_i         (u_regs.write_ctrl && u_regs.apb_pwdata_i[1]),
       .mbuf_load_fire_i(seq_mbuf_load_valid && mbuf_seq_load_ready),
       .mbuf_load_i     (seq_mbuf_load),
       .header_valid_i  (u_sbuf.u_loader.header_valid_s2),
