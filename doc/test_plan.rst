@@ -755,6 +755,54 @@ job's timestep field, and with ``timesteps_allocated_in_order`` the
 allocation order is the timestep order of every neuron of a tile.
 ``accum_lanes_gating`` is invariant 3 at the psum bank's RAMs.
 
+Unit testbench seeds
+--------------------
+
+``make unit-<name> SEED=n`` passes ``+verilator+seed+n`` to the testbench,
+which sets the random flop and RAM contents at time zero and, in every unit
+testbench, the stimulus and handshake timing as well. The launch, SPU,
+weight fetch, prefetch and binner testbenches draw from Verilator's own
+generator, which that plusarg seeds. The accumulator, DMA, mask filter,
+M-Buffer and S-Buffer testbenches seed ``$urandom`` with the plusarg. The
+neuron, scheduler, register, sequencer, commit, encoder and FIFO testbenches
+add it to a constant of their own, and ``tb_fetch`` to its generator's
+seed, so that seed 1, the default, keeps the stimulus they had before.
+``make test`` runs seed 1.
+
+A testbench must hold its checks while its reset is low, because the flops
+hold random values until the first clock edge in reset. ``tb_commit`` used
+to check psum reads from time zero, and ``tb_seq`` began with its reset
+high and checked in the first cycle, so both failed on some seeds with
+errors at time zero. Both now start in reset and check only after it.
+
+Every unit testbench was run once on seeds 1 to 10 (``make unit-<name>
+SEED=1`` and the built testbench with ``+verilator+seed+2`` to ``+10``).
+Five of the 180 runs failed, none of them at time zero:
+
+==============  ========  ===================================================
+Testbench       Seeds     First failure
+==============  ========  ===================================================
+``tb_binner``   3         Start 18 of the binner presents chain base
+                          0x0000C000 (set 0) where the testbench expects
+                          0x0000C100 (set 1), at time 59889. Not yet
+                          explained.
+``tb_fetch``    2, 3, 9,  The run ends without an item that finished with
+                10        private reads owed while the ring was full, in one
+                          of the two SPUs. This is a floor of the testbench,
+                          not a mismatch: its item-end layer makes that case
+                          likely, not certain.
+==============  ========  ===================================================
+
+Every other run passed, ``tb_commit`` and ``tb_seq`` included on all ten
+seeds.
+
+``tb_fetch`` and ``tb_sbuf`` read no signal of the unit they test. At the
+end of the run they read event counts from the unit's bound checker
+(``u_fetch_chk``, ``u_sbuf_chk``) and fail when a required case never
+happened, because only the checker sees those internal events. Their
+checks of the unit's behaviour are assertions of the same checkers or use
+the unit's ports. ``tb_binner`` uses the ports only.
+
 Mutants
 -------
 
@@ -801,16 +849,29 @@ killed from outside (the compiler or Yosys stopped by a signal, for example
 for want of memory) is reported as an error and says nothing of the row.
 
 A survivor that the table does not waive is then checked for equivalence
-with Yosys. The mutated module and the original are each elaborated with
-their submodules and flattened, ``equiv_make`` pairs every named net and
-flop by name, and ``equiv_simple`` must prove each pair equal from the
-paired nets and inputs that feed it, or ``equiv_status -assert`` fails the
-row. The flops are cut points, so this is a complete proof for any state
-the two modules share, and a fault that only an unreachable state shows
-stays unproved. A row marked equivalent is only proved, not simulated. The
-check reports the killed row m22, whose fault changes a flop input, as not
-equivalent. A survivor fails the target unless the table waives it with a
-reason, and at most two rows may be waived.
+with Yosys, in three ways, cheapest first:
+
+* When ``dv/mutants/proofs/<row>.sv`` exists, it is a harness that assumes
+  the contract of the module's callers and asserts the module's outputs.
+  ``sat -set-assumes -prove-asserts`` must prove it on the original sources
+  (else the harness is wrong and the row is an error) and on the mutated
+  ones.
+* The mutated module and the original are elaborated with their
+  submodules, folded with ``opt -full`` and written out without source
+  locations. Identical netlists are a proof, and the RAM models are not
+  mapped to flops for it.
+* Otherwise both are flattened, ``equiv_make`` pairs every named net and
+  flop by name, and ``equiv_simple`` must prove each pair equal from the
+  paired nets and inputs that feed it, or ``equiv_status -assert`` fails
+  the row. The flops are cut points, so this is a complete proof for any
+  state the two modules share, and a fault that only an unreachable state
+  shows stays unproved.
+
+A row marked equivalent is only proved, not simulated. The checks report the
+killed row m22, whose fault changes a flop input, as not equivalent, and the
+m73 harness without its assumption fails on the mutated module. A survivor
+fails the target unless the table waives it with a reason, and at most two
+rows may be waived.
 
 The ``ci`` column marks the rows whose testbench passes on the unchanged
 design. ``make mutants-ci`` runs those rows and is part of the test command.
@@ -818,7 +879,10 @@ The script takes a job slot from make for each row it runs beside its
 first, so the rows fill the slots that the rest of the command leaves free.
 The rows of the wiring tops (m89 to m94 on ``tb-top_smoke``, m107 and m108
 on ``sensor-smoke``) are outside CI, because each needs a build of a whole
-top-level testbench.
+top-level testbench. They run one at a time with ``make mutants
+MUTANTS=m89,... JOBS=1 ROW_JOBS=2``, where ``ROW_JOBS`` gives each row's
+build two compile jobs. The four rows that joined CI (m52, m73, m103 and
+m104) took 3 s, 1 s, 59 s and 75 s on their own.
 
 Row m08 survived until ``tb_fetch`` gained its broadcast check. That check
 excused a private row within 40 cycles of the decoder's own last private
@@ -834,39 +898,57 @@ drawn after it. The rows from m38 on were run with ``make mutants
 MUTANTS=...`` and ``JOBS=2`` on a shared machine that ran out of memory
 several times, so a row whose build was killed was run again.
 
+The rows of the wiring tops were started once, in that order, on a machine
+shared with six other jobs. m89 (``neuron_commit_ready`` inverted in
+``esn_group``) built and then ran ``top_smoke`` for the whole wall-clock
+limit without an end, which is no kill, so the row is not settled. m90
+(``mbuf_group_entry`` inverted at the group's input) built and had run
+``top_smoke`` for 15 minutes without an end when the run was stopped, and
+m91 to m94, m107 and m108 did not start. The testbench's cycle watchdog
+fires after 2,000,000 cycles, which a hung ``top_smoke`` does not reach
+within the 2,400 s limit on a loaded machine, so these rows need a shorter
+``+timeout`` for the mutant run or a longer limit.
+
 ==========================  =====  ==========================================
 Result                      Rows   Notes
 ==========================  =====  ==========================================
-Killed by its test          81     m08 after the broadcast check of
-                                   ``tb_fetch``; m83, m96 and m99 after the
-                                   checks below
-Proved equivalent           5      m23, m26, m61, m84 and m102
+Killed by its test          80     m08 after the broadcast check of
+                                   ``tb_fetch``; m83, m96, m99 and m104
+                                   after the checks below
+Proved equivalent           7      m23, m26, m52, m61, m73, m84 and m102
 Waived                      2      m18 and m30, each with its reason in the
                                    table
-Survived, not proved        3      m52, m103 and m104, outside CI
-Not run                     10     m89 to m94, m107 and m108 (top-level
-                                   tests); m68 and m73, whose builds were
-                                   stopped for want of memory four times
+Not settled                 8      m89 to m94 on ``tb-top_smoke``, m107
+                                   and m108 on ``sensor-smoke``
 ==========================  =====  ==========================================
 
-Three new checks were added to kill survivors. ``tb_binner`` now reads the
+Four new checks were added to kill survivors. ``tb_binner`` now reads the
 unlisted word 0x13C and the unused bits of ``BIN_STATUS`` and
 ``BIN_SHAPE``, which must read as zero (m96). It also has a cycle watchdog
 over the whole run, because its stream loop waits on ``tready`` without a
 limit and m99 hung it. ``tb_neuron`` runs as group 2 instead of group 1, so
 the membrane base of a group whose index has bit 0 clear is checked (m83).
 The base of an odd group is then no longer checked by a unit testbench, only
-at the top level.
+at the top level. ``tb_binner`` also checks the class read-back requests at
+the ports: the binner must ask for more count beats whenever four more fit
+in its eight-beat queue, with a beat held from its request until its last
+word is loaded onto ``m_axis_cls``, and the run fails unless such a request
+was owed with half the queue held (m104, which lets the queue hold seven).
 
 m52 makes a one-bit cast narrower inside a subtraction whose width is set by
-its left-hand side, so it should be equivalent, but the proof of
-``esn_sbuf_ring`` did not finish in 20 minutes with the ring's RAM models
-mapped to flops. m103 and m104 change the class-count stream of
-``esn_binner_class``, which ``tb_binner`` never runs. Both need a
-class-stream case in ``tb_binner``. The three rows are marked out of CI
-until they are proved or killed, and ``make mutants`` fails on them. The
-rows of the wiring tops need a build of a top-level testbench each and were
-not run.
+its left-hand side. With a queue depth of 4 the cast is one bit wide either
+way, so the netlist of ``esn_sbuf_ring`` after constant folding is the
+original's. m73 lets ``esn_im2col`` pass an event whose output column equals
+the output width. Every event that reaches im2col was kept by a gap decoder,
+whose keep test drops a position with a negative output column, an odd one
+under stride 2 or one not below the output width, from the same layer
+settings and kernel column. ``dv/mutants/proofs/m73.sv`` assumes that rule
+and proves that the original and the mutated im2col then give the same
+outputs, so no test can kill m73. The proof holds only as long as the
+decoder's rule stays as it is. m103 and m104 were run again after
+``tb_binner`` began to drive the class stream. m103 is killed by a binner
+checker assertion in the first cycles, and m104 by the request check above.
+All four rows are in CI.
 
 Coverage
 --------
@@ -880,52 +962,79 @@ of the lines left uncovered (``dv/cover/coverage_summary.py``). A unit
 below 90% of its lines fails the target. Lines may be left out of a unit's
 count only through ``dv/cover/coverage_waivers.tsv``, each range with its
 reason. Verilator's ``get_coverage()`` returns 0, so the summary reads the
-data files.
+data files. Coverage is not part of the test command and does not run in
+CI.
 
-The top-level part of the first run of ``make coverage`` did not complete.
-The shared machine ran out of memory, and the ``esn_mem`` testbench build
-with coverage was stopped by a signal in Verilator's conversion. The
-``esn_sensor`` build was still compiling when the run was stopped, so the figures
-below come from the unit testbenches alone (``build/coverage/data``, merged
-and summarized by the same script). The ``encoder``, ``fetch``, ``fifo`` and
-``launch`` unit builds were stopped the same way and were run again into the
-same folder. A unit with no line point is wiring or a package, and a unit
-with no point at all was not simulated by any unit testbench and fails the
-summary. They are ``esn_im2col`` and ``esn_spu`` (the ``spu`` unit run
-had not ended), and ``esn_group``, ``esn_core``, ``esn_mem``,
-``esn_sensor`` and ``esn_sync_reset``, which only the top-level
-testbenches compile. In all, 37 units passed and 15 failed.
+The top-level testbenches with coverage are large: the ``esn_mem`` build
+writes 234 MB of C++ in 785 files, against 97 MB without coverage. The
+first run of the target built both of them at once beside the unit
+testbenches and ran out of memory in Verilator's conversion. The target now
+builds ``tb_esn_mem`` and then ``tb_esn_sensor`` before any list runs,
+compiles their C++ at ``-O0`` (``OPT_FAST`` and ``OPT_GLOBAL``), and leaves
+the testbench and checker sources out of the instrumentation
+(``dv/cover/coverage.vlt``), so only RTL lines and signals are counted. In
+the run below, on a machine shared with six other jobs, Verilator's
+conversion needed 1.8 GB for each top. The ``esn_mem`` build took 40
+minutes (8.5 of them in the conversion) and the ``esn_sensor`` build 38
+minutes, most of it compiling the coverage point tables, which are
+unoptimized code at any level. Unoptimized evaluation code also runs the
+tests several times slower than the builds of ``make test``.
 
-===========================  =====  ======  ========  ==========================
+The one full run started in this state did not finish in the time it had.
+Both builds completed, and the lists then ran with ``JOBS=2`` at about
+3.5 minutes for ``top_smoke`` on the loaded machine, so the whole of
+``make test`` would take several hours there. When it was stopped, the data
+came from 5 of the 57 ``esn_mem`` tests (``top_smoke``, ``top_regs``,
+``top_shapes``, ``top_k1``, ``top_k3``), from no ``esn_sensor`` test and
+from the ``accum``, ``binner``, ``commit``, ``dma``, ``encoder`` and
+``fifo`` unit runs. Merged and summarized by ``coverage_summary.py``, 35
+units reached 90% of their lines, ``esn_sensor`` had no data, and these 20
+were below:
+
+===========================  =====  ======  ========  ==============================
 Unit                         Lines  Line %  Toggle %  Lines left uncovered
-===========================  =====  ======  ========  ==========================
-``esn_wfetch``               63     82.5    96.3      81, 89, 176, 194-196,
-                                                      223-224, 276-277, 302
-``esn_mask_filter``          114    81.6    99.4      69-71, 107-110, 134,
-                                                      248-250, 272-275, 307-308,
-                                                      373-374, 412-413
-``esn_commit``               56     87.5    93.0      155, 164-165, 195-198
-``esn_gap_row_encoder``      94     85.1    86.4      74-91
-``esn_binner_regs``          53     83.0    53.9      126-131, 149-151
-``esn_binner_scan``          77     85.7    80.6      125-128, 143, 178,
-                                                      235-238, 348
-``esn_binner_sets``          23     69.6    52.5      41-45, 57-58
-``esn_binner_class``         32     59.4    28.6      81-85, 133-136, 146-149
-===========================  =====  ======  ========  ==========================
+===========================  =====  ======  ========  ==============================
+``esn_fifo_ram``             18     66.7    99.4      79-84
+``esn_dir_prefetch``         35     65.7    98.0      120-131
+``esn_sbuf_check``           64     81.2    97.1      140-142, 163, 172-173, 201-206
+``esn_sbuf_loader``          139    74.8    94.9      229-232, 267-271, 303-304,
+                                                      331-333, 369-376, 417-422,
+                                                      476-477, 511-513, 536-537
+``esn_sbuf_ring``            57     87.7    95.7      73-75, 142, 170-171, 193
+``esn_sbuf``                 18     77.8    98.2      219-222
+``esn_mbuf``                 135    82.2    94.8      84-87, 110, 223-224, 262-264,
+                                                      361-373, 457
+``esn_wfetch``               55     80.0    69.9      81, 89, 176, 194-196, 223-224,
+                                                      276-277, 302
+``esn_sched``                46     80.4    99.3      58-59, 87-88, 114-116, 131-132
+``esn_gap_decoder``          93     74.2    98.7      191-194, 228-229, 317-324,
+                                                      368, 418, 456, 489-490, 509,
+                                                      586-587, 612-613
+``esn_fetch_pair``           95     74.7    88.2      166-185, 270, 289, 309-310
+``esn_fetch_walker``         92     84.8    98.3      160-161, 197-203, 257, 285-288
+``esn_fetch_dispatch``       83     79.5    97.5      143-152, 252-253, 327-331
+``esn_fetch``                26     84.6    88.2      285-287, 316
+``esn_mask_filter``          103    79.6    97.2      69-71, 107-110, 134, 248-250,
+                                                      272-275, 307-308, 373-374,
+                                                      412-413
+``esn_spu``                  13     76.9    91.4      184-186
+``esn_commit``               53     86.8    83.7      156, 165-166, 196-199
+``esn_membrane_writer``      28     71.4    97.3      92-94, 133-136, 163
+``esn_neuron``               107    89.7    86.7      225, 279-281, 405, 461-463,
+                                                      472, 478, 486
+``esn_gap_row_encoder``      94     85.1    96.6      74-76, 78-80, 82-84, 86-88,
+                                                      90-91
+===========================  =====  ======  ========  ==============================
 
-Every other unit with data reached 90% of its lines, most of them 97% to
-100% (``esn_seq`` 96.8%, ``esn_neuron`` 98.6%, ``esn_tiler`` 99.3%). Some
-of the lines left are clear branches that no unit testbench drives and only
-the top-level abort, error and reset tests can: the core clear of
-``esn_mask_filter`` (69-71) and ``esn_commit`` (164-165), the binner clear
-of ``esn_binner_sets`` (41-45) and the frame stop of ``esn_binner_class``
-(81-85). ``tb_binner`` never toggles enable, flush
-or the class stream (see the README). Line 155 of ``esn_commit`` is the
-default branch of its state decode, which no state reaches. Lines 74 to 91 of
-``esn_gap_row_encoder`` are the EXT-count cases of codeword widths 3 to 7.
-The other lines are not yet explained one by one, and
-``dv/cover/coverage_waivers.tsv`` holds no exclusion. That has to wait for a
-complete run that includes both top-level lists.
+These figures are a floor, because most tests that reach these units had not
+run. Some of the lines are known to need particular tests: the core clear of
+``esn_mask_filter`` (69 to 71) and ``esn_commit`` (165 and 166) only the
+abort, error and reset tests reach, line 156 of ``esn_commit`` is the
+default branch of its state decode, which no state reaches, and lines 74 to
+91 of ``esn_gap_row_encoder`` are the EXT-count cases of codeword widths 3
+to 7, which ``top_code_widths`` and ``top_ext_chains`` run. The other lines
+are not yet explained one by one, and ``dv/cover/coverage_waivers.tsv``
+holds no exclusion. That needs a complete run of ``make coverage``.
 
 Functional cover points
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -964,8 +1073,9 @@ run only when every test named for it ran, unless its note starts with
        descriptor
    * - ``abort.<state>``, ``reset.<state>``
      - ``ABORT`` and reset by sequencer state
-     - The abort request; the falling edge of ``rst_ni`` after the block has
-       run
+     - The APB write of ``ABORT``, which counts in ``Idle`` too although the
+       registers drop it there; the falling edge of ``rst_ni`` after the
+       block has run
    * - ``axi_stall.<channel>``, ``stream_stall.aer``, ``stream_stall.cls``
      - Cycles with valid high and ready low on AR, R, AW, W and B, and on
        both streams of ``esn_sensor`` (``esn_sensor_cover``)
@@ -997,14 +1107,25 @@ run only when every test named for it ran, unless its note starts with
        (``esn_gap_decoder_cover``)
      - Stage 4 of every gap decoder
 
-The cover modules compile: a Verilator lint of ``esn_sensor`` with the cover
-modules and their bindings read in passed, and the last version of
-``esn_core_cover`` was linted on its own. Both top-level
-testbenches pick up ``esn_cover_bind.sv`` from ``rtl/checkers``. No hit count
-has been printed yet, because neither top-level list has run with them on
-the shared machine (see above), so no point is shown hit so far, including the
-three that the table above used to argue from the stimulus only.
-``make cover-report`` after a run of ``make test`` prints them.
+Each requirement case of the table at the top of this plan has a point:
+every kernel, stride, padding and codeword width, T from 1 to 32, 1, 16, 17
+and 512 channels, each error code against the state it lands in, ``ABORT``
+and reset in each of the twelve sequencer states, stalls on every AXI
+channel that the block lets stall, an EXT run ending on the last column,
+empty streams, fully pruned blocks, stride 2 with padding at the right and
+bottom edges, psum-row hits on consecutive cycles, an empty context ahead of
+an older one and sparsity bins from 45% up.
+
+One ``make test-top`` run of an ``esn_mem`` list of 64 tests, which holds
+``top_timesteps_mid``, ``top_abort_states``, ``top_reset_states`` and four
+short shape matrices beside the tests above, printed its cover lines and
+``dv/cover/cover_report.py`` summed them. Every required ``esn_mem`` point was
+hit except three, which ``top_abort_states`` should reach:
+``abort.DescReq`` and ``error.Aborted.DescReq`` (an ``ABORT`` while the
+descriptor read waits for ``ARREADY``), and ``abort.Idle``. That run counted
+only aborts that the registers pass on, and they pass none while idle, so
+``abort.Idle`` now counts the APB write of ``ABORT`` itself. The points of
+the ``esn_sensor`` list were not summed in that run.
 
 Some required points name a test that no list holds. Each is a case the
 top-level lists still lack:
