@@ -905,9 +905,9 @@ limit without an end, which is no kill, so the row is not settled. m90
 (``mbuf_group_entry`` inverted at the group's input) built and had run
 ``top_smoke`` for 15 minutes without an end when the run was stopped, and
 m91 to m94, m107 and m108 did not start. The testbench's cycle watchdog
-fires after 2,000,000 cycles, which a hung ``top_smoke`` does not reach
-within the 2,400 s limit on a loaded machine, so these rows need a shorter
-``+timeout`` for the mutant run or a longer limit.
+fires after 2,000,000 cycles, and m89 did not reach it within the 2,400 s
+limit on the loaded machine, so these rows need a shorter ``+timeout`` for
+the mutant run or a longer limit.
 
 ==========================  =====  ==========================================
 Result                      Rows   Notes
