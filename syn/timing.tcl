@@ -74,42 +74,91 @@ puts "synth $::env(DESIGN_NAME): worst hold slack $hold_slack ps at BC,\
 puts $summary
 report_checks -path_delay max -scenes WC -fields {fanout} -digits 0
 
-# Failing endpoints grouped by start and end register, worst first
-proc register_name {pin} {
-  set name [lindex [split $pin /] 0]
-  regsub {\$_.*$} $name {} name
-  regsub {(\[\d+\])+$} $name {} name
+# Failing endpoints grouped by start and end unit, then by start and end register
+#
+# A hierarchical netlist is linked flat, so a cell's name is the path of the units above it
+# (divided by /) followed by its own name. Generate indices are dropped from the unit path, so
+# the same unit of every group and SPU falls in one row. A port or a flat block has no unit path.
+proc unit_name {pin} {
+  set path [string map {\\ ""} $pin]
+  set parts [lrange [split $path /] 0 end-2]
+  if {[llength $parts] == 0} {
+    return "(top)"
+  }
+  regsub -all {\[\d+\]} [join $parts /] {[*]} name
   return $name
 }
 
+proc register_name {pin} {
+  set path [string map {\\ ""} $pin]
+  set parts [split $path /]
+  set name [expr {[llength $parts] > 1 ? [lindex $parts end-1] : [lindex $parts 0]}]
+  regsub {\$_.*$} $name {} name
+  regsub -all {\[\d+\]} $name {[*]} name
+  return $name
+}
+
+# Adds one failing path to a dictionary of groups: worst slack, count and worst path
+proc add_failing {groups_name key from to path_slack} {
+  upvar $groups_name groups
+  if {[dict exists $groups $key]} {
+    lassign [dict get $groups $key] worst count worst_from worst_to
+    incr count
+    if {$path_slack < $worst} {
+      set worst $path_slack
+      set worst_from $from
+      set worst_to $to
+    }
+    dict set groups $key [list $worst $count $worst_from $worst_to]
+  } else {
+    dict set groups $key [list $path_slack 1 $from $to]
+  }
+}
+
 sta::redirect_string_begin
-report_checks -path_delay max -scenes WC -group_path_count 100000 -endpoint_path_count 1 \
+report_checks -path_delay max -scenes WC -group_path_count 10000000 -endpoint_path_count 1 \
   -slack_max 0 -format summary -digits 0
 set failing [sta::redirect_string_end]
 
-set groups [dict create]
+set unit_groups [dict create]
+set register_groups [dict create]
+set total_negative 0
+set failing_count 0
 foreach line [split $failing "\n"] {
   if {![regexp {^(\S+)\s+\(\S+\)\s+(\S+)\s+\(\S+\)\s+(-?\d+)\s*$} $line -> from to path_slack]
       || [string index $path_slack 0] ne "-"} {
     continue
   }
-  set key "[register_name $from] -> [register_name $to]"
-  if {[dict exists $groups $key]} {
-    lassign [dict get $groups $key] worst count
-    dict set groups $key [list [expr {min($worst, $path_slack)}] [incr count]]
-  } else {
-    dict set groups $key [list $path_slack 1]
-  }
+  incr failing_count
+  incr total_negative $path_slack
+  add_failing unit_groups "[unit_name $from] -> [unit_name $to]" $from $to $path_slack
+  add_failing register_groups "[register_name $from] -> [register_name $to]" $from $to \
+    $path_slack
 }
-if {$slack < 0 && [dict size $groups] == 0} {
+if {$slack < 0 && $failing_count == 0} {
   fail "worst slack $slack ps but no failing path parsed"
 }
-set rows {}
-dict for {key value} $groups {
-  lappend rows [list {*}$value $key]
+puts "synth $::env(DESIGN_NAME): setup total negative slack $total_negative ps over\
+  $failing_count endpoints at WC"
+
+proc print_groups {groups limit} {
+  set rows {}
+  dict for {key value} $groups {
+    lappend rows [list {*}$value $key]
+  }
+  set rows [lsort -integer -index 0 $rows]
+  foreach row [lrange $rows 0 [expr {$limit - 1}]] {
+    lassign $row worst count from to key
+    puts [format "%6d ps %7d endpoints  %s" $worst $count $key]
+    puts "                            worst from $from"
+    puts "                            to $to"
+  }
+  if {[llength $rows] > $limit} {
+    puts "  ([expr {[llength $rows] - $limit}] more groups)"
+  }
 }
-puts "failing endpoints by start and end register: [llength [dict keys $groups]] groups"
-foreach row [lsort -integer -index 0 $rows] {
-  lassign $row worst count key
-  puts [format "%6d ps %6d endpoints  %s" $worst $count $key]
-}
+
+puts "failing endpoints by start and end unit: [dict size $unit_groups] groups"
+print_groups $unit_groups 1000
+puts "failing endpoints by start and end register: [dict size $register_groups] groups"
+print_groups $register_groups 100
