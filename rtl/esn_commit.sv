@@ -5,33 +5,33 @@
 module esn_commit
   import esn_pkg::*;
 #(
-    parameter int unsigned GroupIndex = 0,
-    parameter int unsigned Contexts   = NumContexts
+    parameter int unsigned Contexts = NumContexts
 ) (
-    input  logic                                                         clk_i,
-    input  logic                                                         rst_ni,
-    input  logic                                                         core_all_clear_i,
-    input  ctx_job_t     [    Contexts-1:0]                              sched_all_ctx_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [GroupIndexWidth-1:0] group_index_i,
+    input logic core_all_clear_i,
+    input ctx_job_t [Contexts-1:0] sched_all_ctx_i,
     // Tile masks
-    input  logic                                                         mbuf_group_entry_valid_i,
-    input  mask_entry_t                                                  mbuf_group_entry_i,
+    input logic mbuf_group_entry_valid_i,
+    input mask_entry_t mbuf_group_entry_i,
     // Scheduler
-    input  logic                                                         sched_group_commit_valid_i,
-    input  ctx_slot_t                                                    sched_group_commit_slot_i,
-    output logic                                                         group_sched_commit_done_o,
+    input logic sched_group_commit_valid_i,
+    input ctx_slot_t sched_group_commit_slot_i,
+    output logic group_sched_commit_done_o,
     // Psum reads from both SPUs
-    output logic                                                         group_spu_commit_valid_o,
-    output commit_read_t                                                 group_spu_commit_o,
-    input  logic         [SpusPerGroup-1:0][NumLanes-1:0][PsumWidth-1:0] spu_group_commit_psum_i,
+    output logic group_spu_commit_valid_o,
+    output commit_read_t group_spu_commit_o,
+    input logic [SpusPerGroup-1:0][NumLanes-1:0][PsumWidth-1:0] spu_group_commit_psum_i,
     // Rows for the neuron unit
-    output logic                                                         commit_neuron_valid_o,
-    input  logic                                                         neuron_commit_ready_i,
-    output logic                                                         commit_neuron_row_valid_o,
-    output logic                                                         commit_neuron_ctx_first_o,
-    output logic                                                         commit_neuron_ctx_last_o,
-    output commit_row_t                                                  commit_neuron_row_o,
-    output ctx_job_t                                                     commit_neuron_ctx_o,
-    output logic                                                         commit_idle_o
+    output logic commit_neuron_valid_o,
+    input logic neuron_commit_ready_i,
+    output logic commit_neuron_row_valid_o,
+    output logic commit_neuron_ctx_first_o,
+    output logic commit_neuron_ctx_last_o,
+    output commit_row_t commit_neuron_row_o,
+    output ctx_job_t commit_neuron_ctx_o,
+    output logic commit_idle_o
 );
 
   localparam int unsigned EntryWidth = TileRowWidth + CoordWidth + LaneMaskWidth;
@@ -138,7 +138,7 @@ module esn_commit
     unique case (state_q)
       CommitIdle: begin
         if (sched_group_commit_valid_i) begin
-          state_d = sched_all_ctx_i[sched_group_commit_slot_i].group_exists[GroupIndex] ?
+          state_d = sched_all_ctx_i[sched_group_commit_slot_i].group_exists[group_index_i] ?
               CommitIssue : CommitDone;
         end
       end
@@ -179,7 +179,7 @@ module esn_commit
     if (state_q == CommitIdle && sched_group_commit_valid_i) begin
       ctx_q <= sched_all_ctx_i[sched_group_commit_slot_i];
       slot_q <= sched_group_commit_slot_i;
-      entries_q <= sched_all_ctx_i[sched_group_commit_slot_i].group_entries[GroupIndex];
+      entries_q <= sched_all_ctx_i[sched_group_commit_slot_i].group_entries[group_index_i];
     end
   end
 

@@ -527,11 +527,10 @@ module esn_core
         .spu_wfetch_slot_free_i     (spu_wfetch_slot_free[group])
     );
 
-    esn_group #(
-        .GroupIndex(group)
-    ) u_group (
+    esn_group u_group (
         .clk_i                       (clk_i),
         .rst_ni                      (rst_ni),
+        .group_index_i               (GroupIndexWidth'(group)),
         .core_all_clear_i            (core_all_clear),
         .seq_all_cfg_i               (seq_all_cfg),
         .seq_all_cfg_load_i          (seq_all_cfg_load),

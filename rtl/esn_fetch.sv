@@ -9,46 +9,45 @@
 module esn_fetch
   import esn_pkg::*;
   import esn_fetch_pkg::*;
-#(
-    parameter int unsigned GroupIndex = 0,
-    parameter int unsigned SpuIndex   = 0
-) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            core_all_clear_i,
-    input  layer_cfg_t                                      seq_all_cfg_i,
-    input  logic                                            seq_all_cfg_load_i,
-    input  ctx_job_t      [NumContexts-1:0]                 sched_all_ctx_i,
-    input  logic                                            sbuf_fetch_item_valid_i,
-    input  window_item_t                                    sbuf_fetch_item_i,
-    output logic                                            fetch_sbuf_item_take_o,
-    output logic                                            fetch_sbuf_item_ack_o,
-    output logic                                            fetch_sbuf_read_valid_o,
-    input  logic                                            sbuf_fetch_read_ready_i,
-    output sbuf_addr_t                                      fetch_sbuf_read_addr_o,
-    input  beat_t                                           sbuf_fetch_read_data_i,
+(
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic          [GroupIndexWidth-1:0]                 group_index_i,
+    input  logic          [  SpuIndexWidth-1:0]                 spu_index_i,
+    input  logic                                                core_all_clear_i,
+    input  layer_cfg_t                                          seq_all_cfg_i,
+    input  logic                                                seq_all_cfg_load_i,
+    input  ctx_job_t      [    NumContexts-1:0]                 sched_all_ctx_i,
+    input  logic                                                sbuf_fetch_item_valid_i,
+    input  window_item_t                                        sbuf_fetch_item_i,
+    output logic                                                fetch_sbuf_item_take_o,
+    output logic                                                fetch_sbuf_item_ack_o,
+    output logic                                                fetch_sbuf_read_valid_o,
+    input  logic                                                sbuf_fetch_read_ready_i,
+    output sbuf_addr_t                                          fetch_sbuf_read_addr_o,
+    input  beat_t                                               sbuf_fetch_read_data_i,
     // Mask entries of the tile slots
-    input  logic                                            mbuf_fetch_tile_start_i,
-    input  logic                                            mbuf_fetch_tile_slot_i,
-    input  logic                                            mbuf_fetch_entry_valid_i,
-    input  logic                                            mbuf_fetch_entry_slot_i,
-    input  logic                                            wfetch_fetch_write_valid_i,
-    input  wbuf_write_t                                     wfetch_fetch_write_i,
-    output logic          [ WbufBlocks-1:0]                 fetch_wfetch_slot_free_o,
+    input  logic                                                mbuf_fetch_tile_start_i,
+    input  logic                                                mbuf_fetch_tile_slot_i,
+    input  logic                                                mbuf_fetch_entry_valid_i,
+    input  logic                                                mbuf_fetch_entry_slot_i,
+    input  logic                                                wfetch_fetch_write_valid_i,
+    input  wbuf_write_t                                         wfetch_fetch_write_i,
+    output logic          [     WbufBlocks-1:0]                 fetch_wfetch_slot_free_o,
     // Decoded streams, three visible heads each (valid is a prefix)
-    output stream_entry_t [ NumStreams-1:0][IssueWidth-1:0] fetch_launch_head_o,
-    output logic          [ NumStreams-1:0][IssueWidth-1:0] fetch_launch_head_valid_o,
-    input  logic          [ NumStreams-1:0][           1:0] launch_fetch_pop_i,
+    output stream_entry_t [     NumStreams-1:0][IssueWidth-1:0] fetch_launch_head_o,
+    output logic          [     NumStreams-1:0][IssueWidth-1:0] fetch_launch_head_valid_o,
+    input  logic          [     NumStreams-1:0][           1:0] launch_fetch_pop_i,
     // One tag per pair, in pair order
-    output logic                                            fetch_launch_tag_valid_o,
-    output pair_tag_t                                       fetch_launch_tag_o,
-    input  logic                                            launch_fetch_tag_pop_i,
+    output logic                                                fetch_launch_tag_valid_o,
+    output pair_tag_t                                           fetch_launch_tag_o,
+    input  logic                                                launch_fetch_tag_pop_i,
     // One weight set per pair, in pair order
-    output logic                                            fetch_accum_weights_valid_o,
-    input  logic                                            accum_fetch_weights_ready_i,
-    output pair_weights_t                                   fetch_accum_weights_o,
-    output logic                                            fetch_regs_busy_o,
-    output logic                                            fetch_regs_stream_error_o
+    output logic                                                fetch_accum_weights_valid_o,
+    input  logic                                                accum_fetch_weights_ready_i,
+    output pair_weights_t                                       fetch_accum_weights_o,
+    output logic                                                fetch_regs_busy_o,
+    output logic                                                fetch_regs_stream_error_o
 );
 
   localparam int unsigned BeatSlots = 4;
@@ -64,12 +63,11 @@ module esn_fetch
   logic pair_fetch_item_retire;
   logic pair_fetch_busy;
 
-  esn_fetch_pair #(
-      .GroupIndex(GroupIndex),
-      .SpuIndex  (SpuIndex)
-  ) u_pair (
+  esn_fetch_pair u_pair (
       .clk_i                      (clk_i),
       .rst_ni                     (rst_ni),
+      .group_index_i              (group_index_i),
+      .spu_index_i                (spu_index_i),
       .core_all_clear_i           (core_all_clear_i),
       .seq_all_cfg_i              (seq_all_cfg_i),
       .sched_all_ctx_i            (sched_all_ctx_i),

@@ -8,48 +8,49 @@
 module esn_fetch_pair
   import esn_pkg::*;
   import esn_fetch_pkg::*;
-#(
-    parameter int unsigned GroupIndex = 0,
-    parameter int unsigned SpuIndex   = 0
-) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            core_all_clear_i,
-    input  layer_cfg_t                      seq_all_cfg_i,
-    input  ctx_job_t      [NumContexts-1:0] sched_all_ctx_i,
-    input  logic                            sbuf_fetch_item_valid_i,
-    input  window_item_t                    sbuf_fetch_item_i,
-    output logic                            fetch_sbuf_item_take_o,
-    output logic                            fetch_sbuf_item_ack_o,
-    input  logic                            mbuf_fetch_tile_start_i,
-    input  logic                            mbuf_fetch_tile_slot_i,
-    input  logic                            mbuf_fetch_entry_valid_i,
-    input  logic                            mbuf_fetch_entry_slot_i,
-    input  logic                            wfetch_fetch_write_valid_i,
-    input  wbuf_write_t                     wfetch_fetch_write_i,
-    output logic          [ WbufBlocks-1:0] fetch_wfetch_slot_free_o,
-    output logic                            fetch_launch_tag_valid_o,
-    output pair_tag_t                       fetch_launch_tag_o,
-    input  logic                            launch_fetch_tag_pop_i,
-    output logic                            fetch_accum_weights_valid_o,
-    input  logic                            accum_fetch_weights_ready_i,
-    output pair_weights_t                   fetch_accum_weights_o,
-    output logic                            pair_walker_job_valid_o,
-    output pair_job_t                       pair_walker_job_o,
-    input  logic                            walker_pair_job_pop_i,
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic          [GroupIndexWidth-1:0] group_index_i,
+    input  logic          [  SpuIndexWidth-1:0] spu_index_i,
+    input  logic                                core_all_clear_i,
+    input  layer_cfg_t                          seq_all_cfg_i,
+    input  ctx_job_t      [    NumContexts-1:0] sched_all_ctx_i,
+    input  logic                                sbuf_fetch_item_valid_i,
+    input  window_item_t                        sbuf_fetch_item_i,
+    output logic                                fetch_sbuf_item_take_o,
+    output logic                                fetch_sbuf_item_ack_o,
+    input  logic                                mbuf_fetch_tile_start_i,
+    input  logic                                mbuf_fetch_tile_slot_i,
+    input  logic                                mbuf_fetch_entry_valid_i,
+    input  logic                                mbuf_fetch_entry_slot_i,
+    input  logic                                wfetch_fetch_write_valid_i,
+    input  wbuf_write_t                         wfetch_fetch_write_i,
+    output logic          [     WbufBlocks-1:0] fetch_wfetch_slot_free_o,
+    output logic                                fetch_launch_tag_valid_o,
+    output pair_tag_t                           fetch_launch_tag_o,
+    input  logic                                launch_fetch_tag_pop_i,
+    output logic                                fetch_accum_weights_valid_o,
+    input  logic                                accum_fetch_weights_ready_i,
+    output pair_weights_t                       fetch_accum_weights_o,
+    output logic                                pair_walker_job_valid_o,
+    output pair_job_t                           pair_walker_job_o,
+    input  logic                                walker_pair_job_pop_i,
     // End marker of the oldest item with jobs has left and its reads are granted
-    input  logic                            fetch_pair_item_done_i,
-    output logic                            pair_fetch_item_retire_o,
-    output logic                            pair_fetch_busy_o
+    input  logic                                fetch_pair_item_done_i,
+    output logic                                pair_fetch_item_retire_o,
+    output logic                                pair_fetch_busy_o
 );
 
   localparam int unsigned TagDepth = 4;
   localparam int unsigned WeightDepth = 2;
   localparam int unsigned JobDepth = 2;
-  localparam logic [KernelPosWidth-1:0] SpuParity = KernelPosWidth'(SpuIndex & 1);
 
   logic clear;
   assign clear = core_all_clear_i;
+
+  logic [KernelPosWidth-1:0] spu_parity;
+  assign spu_parity = KernelPosWidth'(spu_index_i[0]);
 
   layer_cfg_t cfg;
   assign cfg = seq_all_cfg_i;
@@ -128,7 +129,7 @@ module esn_fetch_pair
   logic pass_written;
 
   assign pass_blocks = 12'(cfg.in_blocks) * 12'(cfg.kernel_positions);
-  assign pass_slot_count = (pass_blocks + 12'(SpuParity == '0)) >> 1;
+  assign pass_slot_count = (pass_blocks + 12'(spu_parity == '0)) >> 1;
   assign pass_written = (slot_valid & pass_slots_q) == pass_slots_q;
 
   always_ff @(posedge clk_i) begin
@@ -203,22 +204,22 @@ module esn_fetch_pair
             tile_row_first_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].tile_row_first;
             tile_rows_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].tile_rows;
             window_row_first_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].window_row_first;
-            group_exists_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_exists[GroupIndex];
+            group_exists_q <= sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_exists[group_index_i];
             group_active_q <=
-                sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_exists[GroupIndex] &&
-                sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_entries[GroupIndex] != '0;
+                sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_exists[group_index_i] &&
+                sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_entries[group_index_i] != '0;
             group_entries_q <=
-                sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_entries[GroupIndex];
+                sched_all_ctx_i[sbuf_fetch_item_i.ctx_slot].group_entries[group_index_i];
             ib_base_q <= 11'(sbuf_fetch_item_i.ib) * 11'(cfg.kernel_positions);
             pair_state_q <= PairSetup;
           end
         end
         PairSetup: begin
           // First pair of our parity: pp is 0 or 1, so kernel row 0
-          pp_q <= KernelPosWidth'(ib_base_q[0]) ^ SpuParity;
+          pp_q <= KernelPosWidth'(ib_base_q[0]) ^ spu_parity;
           kernel_row_q <= '0;
-          kernel_col_q <= KernelWidth'(ib_base_q[0] ^ SpuParity[0]);
-          slot_q <= WbufSlotWidth'((ib_base_q + 11'(ib_base_q[0] ^ SpuParity[0])) >> 1);
+          kernel_col_q <= KernelWidth'(ib_base_q[0] ^ spu_parity[0]);
+          slot_q <= WbufSlotWidth'((ib_base_q + 11'(ib_base_q[0] ^ spu_parity[0])) >> 1);
           if (!group_active_q) begin
             pair_state_q <= PairFinish;
           end else if (!mask_wait) begin

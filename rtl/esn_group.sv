@@ -1,52 +1,51 @@
 // Output-channel group: two SPUs, ordered commit, neuron unit and packet encoder
 module esn_group
   import esn_pkg::*;
-#(
-    parameter int unsigned GroupIndex = 0
-) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              core_all_clear_i,
-    input  layer_cfg_t                                        seq_all_cfg_i,
-    input  logic                                              seq_all_cfg_load_i,
-    input  ctx_job_t     [   NumContexts-1:0]                 sched_all_ctx_i,
+(
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic         [GroupIndexWidth-1:0]                 group_index_i,
+    input  logic                                               core_all_clear_i,
+    input  layer_cfg_t                                         seq_all_cfg_i,
+    input  logic                                               seq_all_cfg_load_i,
+    input  ctx_job_t     [    NumContexts-1:0]                 sched_all_ctx_i,
     // Per SPU: window items, S-Buffer reads, W-Buffer writes
-    input  logic         [  SpusPerGroup-1:0]                 sbuf_spu_item_valid_i,
-    input  window_item_t [  SpusPerGroup-1:0]                 sbuf_spu_item_i,
-    output logic         [  SpusPerGroup-1:0]                 spu_sbuf_item_take_o,
-    output logic         [  SpusPerGroup-1:0]                 spu_sbuf_item_ack_o,
-    output logic         [  SpusPerGroup-1:0]                 spu_sbuf_read_valid_o,
-    input  logic         [  SpusPerGroup-1:0]                 sbuf_spu_read_ready_i,
-    output sbuf_addr_t   [  SpusPerGroup-1:0]                 spu_sbuf_read_addr_o,
-    input  beat_t        [  SpusPerGroup-1:0]                 sbuf_spu_read_data_i,
-    input  logic         [  SpusPerGroup-1:0]                 wfetch_spu_write_valid_i,
-    input  wbuf_write_t                                       wfetch_spu_write_i,
-    output logic         [  SpusPerGroup-1:0][WbufBlocks-1:0] spu_wfetch_slot_free_o,
+    input  logic         [   SpusPerGroup-1:0]                 sbuf_spu_item_valid_i,
+    input  window_item_t [   SpusPerGroup-1:0]                 sbuf_spu_item_i,
+    output logic         [   SpusPerGroup-1:0]                 spu_sbuf_item_take_o,
+    output logic         [   SpusPerGroup-1:0]                 spu_sbuf_item_ack_o,
+    output logic         [   SpusPerGroup-1:0]                 spu_sbuf_read_valid_o,
+    input  logic         [   SpusPerGroup-1:0]                 sbuf_spu_read_ready_i,
+    output sbuf_addr_t   [   SpusPerGroup-1:0]                 spu_sbuf_read_addr_o,
+    input  beat_t        [   SpusPerGroup-1:0]                 sbuf_spu_read_data_i,
+    input  logic         [   SpusPerGroup-1:0]                 wfetch_spu_write_valid_i,
+    input  wbuf_write_t                                        wfetch_spu_write_i,
+    output logic         [   SpusPerGroup-1:0][WbufBlocks-1:0] spu_wfetch_slot_free_o,
     // Tile masks
-    input  logic                                              mbuf_group_tile_start_i,
-    input  logic                                              mbuf_group_tile_slot_i,
-    input  logic                                              mbuf_group_entry_valid_i,
-    input  mask_entry_t                                       mbuf_group_entry_i,
+    input  logic                                               mbuf_group_tile_start_i,
+    input  logic                                               mbuf_group_tile_slot_i,
+    input  logic                                               mbuf_group_entry_valid_i,
+    input  mask_entry_t                                        mbuf_group_entry_i,
     // Scheduler
-    output logic         [  SpusPerGroup-1:0]                 spu_sched_done_valid_o,
-    output ctx_slot_t    [  SpusPerGroup-1:0]                 spu_sched_done_slot_o,
-    output logic         [  SpusPerGroup-1:0]                 spu_sched_sweep_busy_o,
-    input  logic                                              sched_group_commit_valid_i,
-    input  ctx_slot_t                                         sched_group_commit_slot_i,
-    output logic                                              group_sched_commit_done_o,
-    output logic                                              group_seq_idle_o,
+    output logic         [   SpusPerGroup-1:0]                 spu_sched_done_valid_o,
+    output ctx_slot_t    [   SpusPerGroup-1:0]                 spu_sched_done_slot_o,
+    output logic         [   SpusPerGroup-1:0]                 spu_sched_sweep_busy_o,
+    input  logic                                               sched_group_commit_valid_i,
+    input  ctx_slot_t                                          sched_group_commit_slot_i,
+    output logic                                               group_sched_commit_done_o,
+    output logic                                               group_seq_idle_o,
     // DMA write clients: packets and directory, membranes, class counts
-    output logic         [WritesPerGroup-1:0]                 group_dma_write_req_valid_o,
-    input  logic         [WritesPerGroup-1:0]                 dma_group_write_req_ready_i,
-    output dma_req_t     [WritesPerGroup-1:0]                 group_dma_write_req_o,
-    output logic         [WritesPerGroup-1:0]                 group_dma_write_data_valid_o,
-    input  logic         [WritesPerGroup-1:0]                 dma_group_write_data_ready_i,
-    output dma_wdata_t   [WritesPerGroup-1:0]                 group_dma_write_data_o,
+    output logic         [ WritesPerGroup-1:0]                 group_dma_write_req_valid_o,
+    input  logic         [ WritesPerGroup-1:0]                 dma_group_write_req_ready_i,
+    output dma_req_t     [ WritesPerGroup-1:0]                 group_dma_write_req_o,
+    output logic         [ WritesPerGroup-1:0]                 group_dma_write_data_valid_o,
+    input  logic         [ WritesPerGroup-1:0]                 dma_group_write_data_ready_i,
+    output dma_wdata_t   [ WritesPerGroup-1:0]                 group_dma_write_data_o,
     // Counters and status
-    output logic         [  SpusPerGroup-1:0][           1:0] spu_regs_events_o,
-    output logic         [  SpusPerGroup-1:0][           6:0] spu_regs_adds_o,
-    output logic         [  SpusPerGroup-1:0]                 spu_regs_busy_o,
-    output logic         [  SpusPerGroup-1:0]                 spu_regs_stream_error_o
+    output logic         [   SpusPerGroup-1:0][           1:0] spu_regs_events_o,
+    output logic         [   SpusPerGroup-1:0][           6:0] spu_regs_adds_o,
+    output logic         [   SpusPerGroup-1:0]                 spu_regs_busy_o,
+    output logic         [   SpusPerGroup-1:0]                 spu_regs_stream_error_o
 );
 
   localparam int unsigned PacketClient = 0;
@@ -59,12 +58,11 @@ module esn_group
 
   // SPUs
   for (genvar spu = 0; spu < SpusPerGroup; spu++) begin : g_spu
-    esn_spu #(
-        .GroupIndex(GroupIndex),
-        .SpuIndex  (spu)
-    ) u_spu (
+    esn_spu u_spu (
         .clk_i                   (clk_i),
         .rst_ni                  (rst_ni),
+        .group_index_i           (group_index_i),
+        .spu_index_i             (SpuIndexWidth'(spu)),
         .core_all_clear_i        (core_all_clear_i),
         .seq_all_cfg_i           (seq_all_cfg_i),
         .seq_all_cfg_load_i      (seq_all_cfg_load_i),
@@ -107,11 +105,10 @@ module esn_group
   ctx_job_t commit_neuron_ctx;
   logic commit_idle;
 
-  esn_commit #(
-      .GroupIndex(GroupIndex)
-  ) u_commit (
+  esn_commit u_commit (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
+      .group_index_i             (group_index_i),
       .core_all_clear_i          (core_all_clear_i),
       .sched_all_ctx_i           (sched_all_ctx_i),
       .mbuf_group_entry_valid_i  (mbuf_group_entry_valid_i),
@@ -145,11 +142,10 @@ module esn_group
   logic [TileRowWidth:0] neuron_encoder_rows;
   logic neuron_idle;
 
-  esn_neuron #(
-      .GroupIndex(GroupIndex)
-  ) u_neuron (
+  esn_neuron u_neuron (
       .clk_i                           (clk_i),
       .rst_ni                          (rst_ni),
+      .group_index_i                   (group_index_i),
       .core_all_clear_i                (core_all_clear_i),
       .seq_all_cfg_i                   (seq_all_cfg_i),
       .commit_neuron_valid_i           (commit_neuron_valid),

@@ -4,47 +4,46 @@
 // close at speed. Rows enter only when every output FIFO has room, so the pipeline never stalls.
 module esn_neuron
   import esn_pkg::*;
-#(
-    parameter int unsigned GroupIndex = 0
-) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            core_all_clear_i,
-    input  layer_cfg_t                      seq_all_cfg_i,
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic        [GroupIndexWidth-1:0] group_index_i,
+    input  logic                              core_all_clear_i,
+    input  layer_cfg_t                        seq_all_cfg_i,
     // Committed rows
-    input  logic                            commit_neuron_valid_i,
-    output logic                            neuron_commit_ready_o,
-    input  logic                            commit_neuron_row_valid_i,
-    input  logic                            commit_neuron_ctx_first_i,
-    input  logic                            commit_neuron_ctx_last_i,
-    input  commit_row_t                     commit_neuron_row_i,
-    input  ctx_job_t                        commit_neuron_ctx_i,
+    input  logic                              commit_neuron_valid_i,
+    output logic                              neuron_commit_ready_o,
+    input  logic                              commit_neuron_row_valid_i,
+    input  logic                              commit_neuron_ctx_first_i,
+    input  logic                              commit_neuron_ctx_last_i,
+    input  commit_row_t                       commit_neuron_row_i,
+    input  ctx_job_t                          commit_neuron_ctx_i,
     // Spike rows for the encoder
-    output logic                            neuron_encoder_valid_o,
-    input  logic                            encoder_neuron_ready_i,
-    output logic                            neuron_encoder_row_valid_o,
-    output logic                            neuron_encoder_ctx_first_o,
-    output logic                            neuron_encoder_ctx_last_o,
-    output spike_row_t                      neuron_encoder_spike_o,
-    output logic        [TimestepWidth-1:0] neuron_encoder_timestep_o,
-    output logic        [   BlockWidth-1:0] neuron_encoder_ob_o,
-    output logic        [   CoordWidth-1:0] neuron_encoder_row_first_o,
-    output logic        [   TileRowWidth:0] neuron_encoder_rows_o,
+    output logic                              neuron_encoder_valid_o,
+    input  logic                              encoder_neuron_ready_i,
+    output logic                              neuron_encoder_row_valid_o,
+    output logic                              neuron_encoder_ctx_first_o,
+    output logic                              neuron_encoder_ctx_last_o,
+    output spike_row_t                        neuron_encoder_spike_o,
+    output logic        [  TimestepWidth-1:0] neuron_encoder_timestep_o,
+    output logic        [     BlockWidth-1:0] neuron_encoder_ob_o,
+    output logic        [     CoordWidth-1:0] neuron_encoder_row_first_o,
+    output logic        [     TileRowWidth:0] neuron_encoder_rows_o,
     // Final membranes
-    output logic                            neuron_dma_membrane_req_valid_o,
-    input  logic                            dma_neuron_membrane_req_ready_i,
-    output dma_req_t                        neuron_dma_membrane_req_o,
-    output logic                            neuron_dma_membrane_data_valid_o,
-    input  logic                            dma_neuron_membrane_data_ready_i,
-    output dma_wdata_t                      neuron_dma_membrane_data_o,
+    output logic                              neuron_dma_membrane_req_valid_o,
+    input  logic                              dma_neuron_membrane_req_ready_i,
+    output dma_req_t                          neuron_dma_membrane_req_o,
+    output logic                              neuron_dma_membrane_data_valid_o,
+    input  logic                              dma_neuron_membrane_data_ready_i,
+    output dma_wdata_t                        neuron_dma_membrane_data_o,
     // Class counts
-    output logic                            neuron_dma_count_req_valid_o,
-    input  logic                            dma_neuron_count_req_ready_i,
-    output dma_req_t                        neuron_dma_count_req_o,
-    output logic                            neuron_dma_count_data_valid_o,
-    input  logic                            dma_neuron_count_data_ready_i,
-    output dma_wdata_t                      neuron_dma_count_data_o,
-    output logic                            neuron_idle_o
+    output logic                              neuron_dma_count_req_valid_o,
+    input  logic                              dma_neuron_count_req_ready_i,
+    output dma_req_t                          neuron_dma_count_req_o,
+    output logic                              neuron_dma_count_data_valid_o,
+    input  logic                              dma_neuron_count_data_ready_i,
+    output dma_wdata_t                        neuron_dma_count_data_o,
+    output logic                              neuron_idle_o
 );
 
   localparam int unsigned MembraneBits = NumLanes * MembraneWidth;
@@ -158,10 +157,10 @@ module esn_neuron
         commit_neuron_ctx_i.last_timestep;
     accept_tag.row = commit_neuron_row_i;
     accept_tag.timestep = commit_neuron_ctx_i.timestep;
-    accept_tag.ob = {commit_neuron_ctx_i.pass, 2'(GroupIndex)};
+    accept_tag.ob = {commit_neuron_ctx_i.pass, group_index_i};
     accept_tag.row_first = commit_neuron_ctx_i.tile_row_first;
     accept_tag.rows = commit_neuron_ctx_i.tile_rows;
-    accept_tag.ordinal_base = commit_neuron_ctx_i.group_ordinal_base[GroupIndex];
+    accept_tag.ordinal_base = commit_neuron_ctx_i.group_ordinal_base[group_index_i];
   end
 
   always_comb begin
@@ -250,7 +249,10 @@ module esn_neuron
 
   // Output block address, stepped by four blocks at the start of every pass after the first.
   // The layer configuration changes only between layers while the unit is idle, and the first
-  // row of a layer comes many cycles later, so the group's first block is taken while idle.
+  // row of a layer comes many cycles later, so the group's first block is taken while idle. The
+  // group's offset and the membrane base are added in two idle cycles, because the group index
+  // is a port and a three-way add on the layer settings would be the only such path here.
+  addr_t group_offset_q;
   addr_t group_base_q;
   addr_t block_addr_q;
   addr_t block_addr;
@@ -258,9 +260,10 @@ module esn_neuron
 
   always_ff @(posedge clk_i) begin
     if (neuron_idle_o) begin
-      group_base_q <= seq_all_cfg_i.membrane_base +
-          (((GroupIndex & 1) != 0) ? seq_all_cfg_i.membrane_ob_stride : '0) +
-          (((GroupIndex & 2) != 0) ? {seq_all_cfg_i.membrane_ob_stride[AddrWidth-2:0], 1'b0} : '0);
+      group_offset_q <=
+          (group_index_i[0] ? seq_all_cfg_i.membrane_ob_stride : '0) +
+          (group_index_i[1] ? {seq_all_cfg_i.membrane_ob_stride[AddrWidth-2:0], 1'b0} : '0);
+      group_base_q <= seq_all_cfg_i.membrane_base + group_offset_q;
     end
   end
 

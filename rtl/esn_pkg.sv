@@ -6,6 +6,8 @@ package esn_pkg;
   localparam int unsigned NumGroups = 4;
   localparam int unsigned SpusPerGroup = 2;
   localparam int unsigned NumSpus = NumGroups * SpusPerGroup;
+  localparam int unsigned GroupIndexWidth = $clog2(NumGroups);
+  localparam int unsigned SpuIndexWidth = $clog2(SpusPerGroup);
   localparam int unsigned NumLanes = 16;
   localparam int unsigned NumStreams = 8;
   localparam int unsigned IssueWidth = 3;

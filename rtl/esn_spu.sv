@@ -5,48 +5,47 @@
 // entry and the accumulator adds the pair's weights into the psum banks.
 module esn_spu
   import esn_pkg::*;
-#(
-    parameter int unsigned GroupIndex = 0,
-    parameter int unsigned SpuIndex   = 0
-) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          core_all_clear_i,
-    input  layer_cfg_t                                    seq_all_cfg_i,
-    input  logic                                          seq_all_cfg_load_i,
-    input  ctx_job_t     [NumContexts-1:0]                sched_all_ctx_i,
+(
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic         [GroupIndexWidth-1:0]                group_index_i,
+    input  logic         [  SpuIndexWidth-1:0]                spu_index_i,
+    input  logic                                              core_all_clear_i,
+    input  layer_cfg_t                                        seq_all_cfg_i,
+    input  logic                                              seq_all_cfg_load_i,
+    input  ctx_job_t     [    NumContexts-1:0]                sched_all_ctx_i,
     // Window items, in ring order
-    input  logic                                          sbuf_spu_item_valid_i,
-    input  window_item_t                                  sbuf_spu_item_i,
-    output logic                                          spu_sbuf_item_take_o,
-    output logic                                          spu_sbuf_item_ack_o,
+    input  logic                                              sbuf_spu_item_valid_i,
+    input  window_item_t                                      sbuf_spu_item_i,
+    output logic                                              spu_sbuf_item_take_o,
+    output logic                                              spu_sbuf_item_ack_o,
     // S-Buffer reads, data SbufReadLatency cycles after valid & ready
-    output logic                                          spu_sbuf_read_valid_o,
-    input  logic                                          sbuf_spu_read_ready_i,
-    output sbuf_addr_t                                    spu_sbuf_read_addr_o,
-    input  beat_t                                         sbuf_spu_read_data_i,
+    output logic                                              spu_sbuf_read_valid_o,
+    input  logic                                              sbuf_spu_read_ready_i,
+    output sbuf_addr_t                                        spu_sbuf_read_addr_o,
+    input  beat_t                                             sbuf_spu_read_data_i,
     // W-Buffer writes from the group's weight fetcher
-    input  logic                                          wfetch_spu_write_valid_i,
-    input  wbuf_write_t                                   wfetch_spu_write_i,
-    output logic         [ WbufBlocks-1:0]                spu_wfetch_slot_free_o,
+    input  logic                                              wfetch_spu_write_valid_i,
+    input  wbuf_write_t                                       wfetch_spu_write_i,
+    output logic         [     WbufBlocks-1:0]                spu_wfetch_slot_free_o,
     // Mask index loading
-    input  logic                                          mbuf_spu_tile_start_i,
-    input  logic                                          mbuf_spu_tile_slot_i,
-    input  logic                                          mbuf_spu_entry_valid_i,
-    input  mask_entry_t                                   mbuf_spu_entry_i,
+    input  logic                                              mbuf_spu_tile_start_i,
+    input  logic                                              mbuf_spu_tile_slot_i,
+    input  logic                                              mbuf_spu_entry_valid_i,
+    input  mask_entry_t                                       mbuf_spu_entry_i,
     // Commit reads, data PsumReadLatency cycles after valid
-    input  logic                                          group_spu_commit_valid_i,
-    input  commit_read_t                                  group_spu_commit_i,
-    output logic         [   NumLanes-1:0][PsumWidth-1:0] spu_group_commit_psum_o,
+    input  logic                                              group_spu_commit_valid_i,
+    input  commit_read_t                                      group_spu_commit_i,
+    output logic         [       NumLanes-1:0][PsumWidth-1:0] spu_group_commit_psum_o,
     // Scheduler
-    output logic                                          spu_sched_done_valid_o,
-    output ctx_slot_t                                     spu_sched_done_slot_o,
-    output logic                                          spu_sched_sweep_busy_o,
+    output logic                                              spu_sched_done_valid_o,
+    output ctx_slot_t                                         spu_sched_done_slot_o,
+    output logic                                              spu_sched_sweep_busy_o,
     // Counters and status
-    output logic         [            1:0]                spu_regs_events_o,
-    output logic         [            6:0]                spu_regs_adds_o,
-    output logic                                          spu_regs_busy_o,
-    output logic                                          spu_regs_stream_error_o
+    output logic         [                1:0]                spu_regs_events_o,
+    output logic         [                6:0]                spu_regs_adds_o,
+    output logic                                              spu_regs_busy_o,
+    output logic                                              spu_regs_stream_error_o
 );
 
   // Front end
@@ -60,12 +59,11 @@ module esn_spu
   logic                                           accum_fetch_weights_ready;
   pair_weights_t                                  fetch_accum_weights;
 
-  esn_fetch #(
-      .GroupIndex(GroupIndex),
-      .SpuIndex  (SpuIndex)
-  ) u_fetch (
+  esn_fetch u_fetch (
       .clk_i                      (clk_i),
       .rst_ni                     (rst_ni),
+      .group_index_i              (group_index_i),
+      .spu_index_i                (spu_index_i),
       .core_all_clear_i           (core_all_clear_i),
       .seq_all_cfg_i              (seq_all_cfg_i),
       .seq_all_cfg_load_i         (seq_all_cfg_load_i),

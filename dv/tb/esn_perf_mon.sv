@@ -21,6 +21,8 @@ package esn_perf_pkg;
   logic restart;
   logic context_wait;
 
+  localparam int unsigned SpuNumberWidth = $clog2(NumSpus);
+
   longint unsigned spu_cycles[NumSpus][NumCauses];
   longint unsigned spu_events[NumSpus];
   longint unsigned job_cycles;
@@ -276,10 +278,9 @@ module esn_perf_spu_mon
   import esn_pkg::*;
   import esn_fetch_pkg::*;
   import esn_perf_pkg::*;
-#(
-    parameter int unsigned Spu = 0
-) (
+(
     input logic              clk_i,
+    input logic        [SpuNumberWidth-1:0] spu,
     input logic        [1:0] events,
     input logic              launch_valid,
     input logic              launch_ready,
@@ -316,11 +317,11 @@ module esn_perf_spu_mon
     else if (events != '0) pair_started_q <= 1'b1;
 
     if (restart) begin
-      for (int unsigned c = 0; c < NumCauses; c++) spu_cycles[Spu][c] <= 0;
-      spu_events[Spu] <= 0;
+      for (int unsigned c = 0; c < NumCauses; c++) spu_cycles[spu][c] <= 0;
+      spu_events[spu] <= 0;
     end else if (measure) begin
-      spu_cycles[Spu][cause] <= spu_cycles[Spu][cause] + 1;
-      spu_events[Spu] <= spu_events[Spu] + longint'(events);
+      spu_cycles[spu][cause] <= spu_cycles[spu][cause] + 1;
+      spu_events[spu] <= spu_events[spu] + longint'(events);
     end
   end
 
@@ -331,11 +332,11 @@ module esn_perf_bundle_mon
   import esn_pkg::*;
   import esn_perf_pkg::*;
 #(
-    parameter  int unsigned Spu        = 0,
     parameter  int unsigned Window     = 5,
     localparam int unsigned CountWidth = $clog2(NumStreams + 1)
 ) (
     input logic                                        clk_i,
+    input logic     [SpuNumberWidth-1:0]               spu,
     input logic                                        issue,
     input logic                                        split,
     input logic                                        wide,
@@ -399,28 +400,28 @@ module esn_perf_bundle_mon
 
   always_ff @(posedge clk_i) begin
     if (restart) begin
-      spu_bundles[Spu] <= 0;
-      spu_bundle_events[Spu] <= 0;
-      spu_bundle_split[Spu] <= 0;
+      spu_bundles[spu] <= 0;
+      spu_bundle_events[spu] <= 0;
+      spu_bundle_split[spu] <= 0;
       for (int unsigned count = 0; count <= MaxBundleCols; count++)
-      spu_bundle_cols[Spu][count] <= 0;
-      for (int unsigned close = 0; close < NumCloses; close++) spu_bundle_close[Spu][close] <= 0;
-      spu_wait_weights[Spu] <= 0;
-      spu_wait_other[Spu]   <= 0;
-      spu_row_splits[Spu]   <= 0;
+      spu_bundle_cols[spu][count] <= 0;
+      for (int unsigned close = 0; close < NumCloses; close++) spu_bundle_close[spu][close] <= 0;
+      spu_wait_weights[spu] <= 0;
+      spu_wait_other[spu]   <= 0;
+      spu_row_splits[spu]   <= 0;
     end else if (measure) begin
       if (issue) begin
-        spu_bundles[Spu] <= spu_bundles[Spu] + 1;
-        spu_bundle_events[Spu] <= spu_bundle_events[Spu] + longint'(events);
-        if (split) spu_bundle_split[Spu] <= spu_bundle_split[Spu] + 1;
-        spu_bundle_cols[Spu][cols] <= spu_bundle_cols[Spu][cols] + 1;
-        spu_bundle_close[Spu][reason] <= spu_bundle_close[Spu][reason] + 1;
+        spu_bundles[spu] <= spu_bundles[spu] + 1;
+        spu_bundle_events[spu] <= spu_bundle_events[spu] + longint'(events);
+        if (split) spu_bundle_split[spu] <= spu_bundle_split[spu] + 1;
+        spu_bundle_cols[spu][cols] <= spu_bundle_cols[spu][cols] + 1;
+        spu_bundle_close[spu][reason] <= spu_bundle_close[spu][reason] + 1;
       end else if (queue_waiting && weights_missing) begin
-        spu_wait_weights[Spu] <= spu_wait_weights[Spu] + 1;
+        spu_wait_weights[spu] <= spu_wait_weights[spu] + 1;
       end else if (queue_waiting) begin
-        spu_wait_other[Spu] <= spu_wait_other[Spu] + 1;
+        spu_wait_other[spu] <= spu_wait_other[spu] + 1;
       end
-      if (filter_split) spu_row_splits[Spu] <= spu_row_splits[Spu] + 1;
+      if (filter_split) spu_row_splits[spu] <= spu_row_splits[spu] + 1;
     end
   end
 
@@ -443,10 +444,9 @@ bind esn_core esn_perf_core_mon u_perf_core_mon (
     })
 );
 
-bind esn_spu esn_perf_spu_mon #(
-    .Spu(GroupIndex * SpusPerGroup + SpuIndex)
-) u_perf_spu_mon (
+bind esn_spu esn_perf_spu_mon u_perf_spu_mon (
     .clk_i          (clk_i),
+    .spu            ({group_index_i, spu_index_i}),
     .events         (spu_regs_events_o),
     .launch_valid   (launch_im2col_valid),
     .launch_ready   (im2col_launch_ready),
@@ -462,10 +462,10 @@ bind esn_spu esn_perf_spu_mon #(
 );
 
 bind esn_spu esn_perf_bundle_mon #(
-    .Spu(GroupIndex * SpusPerGroup + SpuIndex),
     .Window(5)
 ) u_perf_bundle_mon (
     .clk_i(clk_i),
+    .spu  ({group_index_i, spu_index_i}),
     .issue(u_accum.u_issue.issue),
     .split(u_accum.u_issue.take_part != '0),
     .wide(1'b0),

@@ -92,11 +92,11 @@ module esn_commit_order_formal
   );
 
   esn_commit #(
-      .GroupIndex(0),
-      .Contexts  (Contexts)
+      .Contexts(Contexts)
   ) u_commit (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n_q),
+      .group_index_i             ('0),
       .core_all_clear_i          (clear_i),
       .sched_all_ctx_i           (ctx_table),
       .mbuf_group_entry_valid_i  (entry_valid_i),

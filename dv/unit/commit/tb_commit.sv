@@ -31,11 +31,10 @@ module tb_commit;
   ctx_job_t row_ctx;
   logic idle;
 
-  esn_commit #(
-      .GroupIndex(GroupIndex)
-  ) dut (
+  esn_commit dut (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
+      .group_index_i             (GroupIndexWidth'(GroupIndex)),
       .core_all_clear_i          (1'b0),
       .sched_all_ctx_i           (ctx_table),
       .mbuf_group_entry_valid_i  (entry_valid),

@@ -75,12 +75,11 @@ module tb_fetch_env
   logic mask_entry_valid;
   logic mask_entry_slot;
 
-  esn_fetch #(
-      .GroupIndex(GroupIndex),
-      .SpuIndex  (SpuIndex)
-  ) u_dut (
+  esn_fetch u_dut (
       .clk_i                      (clk),
       .rst_ni                     (rst_n),
+      .group_index_i              (GroupIndexWidth'(GroupIndex)),
+      .spu_index_i                (SpuIndexWidth'(SpuIndex)),
       .core_all_clear_i           (clear),
       .seq_all_cfg_i              (cfg),
       .seq_all_cfg_load_i         (cfg_load),

@@ -46,11 +46,10 @@ module tb_neuron;
   dma_wdata_t [1:0] data;
   logic idle;
 
-  esn_neuron #(
-      .GroupIndex(GroupIndex)
-  ) dut (
+  esn_neuron dut (
       .clk_i                           (clk),
       .rst_ni                          (rst_n),
+      .group_index_i                   (GroupIndexWidth'(GroupIndex)),
       .core_all_clear_i                (clear),
       .seq_all_cfg_i                   (cfg),
       .commit_neuron_valid_i           (commit_valid),

@@ -82,12 +82,11 @@ module tb_spu;
   );
 
   for (genvar spu = 0; spu < SpusPerGroup; spu++) begin : gen_spu
-    esn_spu #(
-        .GroupIndex(0),
-        .SpuIndex  (spu)
-    ) u_spu (
+    esn_spu u_spu (
         .clk_i                   (clk),
         .rst_ni                  (rst_n),
+        .group_index_i           ('0),
+        .spu_index_i             (SpuIndexWidth'(spu)),
         .core_all_clear_i        (clear),
         .seq_all_cfg_i           (cfg),
         .seq_all_cfg_load_i      (cfg_load),
