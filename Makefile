@@ -161,6 +161,31 @@ synth-%:
 	TMPDIR=/tmp $(SYN_FLOW) synth
 	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
 
+# esn_sensor holds the same four groups as esn_mem. Its own run maps everything else with the
+# groups as black boxes (variant shared), syn/assemble.py adds the group modules of the esn_mem
+# netlist, and the assembled netlist is timed flat like any other (variant base). The esn_mem
+# netlist is brought up to date first, so both tops always carry the same groups.
+SYN_RESULTS = $(abspath $(BUILD))/syn/results/asap7
+SYN_ASSEMBLED = $(abspath $(BUILD))/syn/assembled/esn_sensor
+syn_flow = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  ESN_ROOT=$(CURDIR) SYN_TOP=$(1) WORK_HOME=$(abspath $(BUILD))/syn FLOW_VARIANT=$(2) NUM_CORES=$(JOBS)
+
+synth-esn_sensor:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	TMPDIR=/tmp $(call syn_flow,esn_mem,base) $(SYN_RESULTS)/esn_mem/base/1_2_yosys.v
+	TMPDIR=/tmp $(call syn_flow,esn_sensor,shared) SYNTH_BLACKBOXES=esn_group \
+	  $(SYN_RESULTS)/esn_sensor/shared/1_2_yosys.v
+	@mkdir -p $(SYN_ASSEMBLED)
+	$(PYTHON) syn/assemble.py --top esn_sensor --unit esn_group \
+	  --netlist $(SYN_RESULTS)/esn_sensor/shared/1_2_yosys.v \
+	  --source $(SYN_RESULTS)/esn_mem/base/1_2_yosys.v \
+	  --output $(SYN_ASSEMBLED)/1_2_yosys.v --stat $(SYN_ASSEMBLED)/synth_stat.txt
+	rm -f $(SYN_RESULTS)/esn_sensor/base/1_*
+	TMPDIR=/tmp $(call syn_flow,esn_sensor,base) SYNTH_NETLIST_FILES=$(SYN_ASSEMBLED)/1_2_yosys.v \
+	  CACHED_REPORTS=$(SYN_ASSEMBLED)/synth_stat.txt synth
+	TMPDIR=/tmp $(call syn_flow,esn_sensor,base) run RUN_SCRIPT=$(abspath syn/timing.tcl) \
+	  RUN_LOG_NAME_STEM=timing
+
 # ASAP7 layout through the same flow and constraints, from floorplan to the final reports. A
 # block past 40,000 cells does not fit the flow's memory on a 24 GB machine and is laid out unit
 # by unit. syn/corners.tcl reports each corner's slack, and syn/pnr_report.py sums the reports up.

@@ -719,10 +719,34 @@ SPU and its fetch parts, the gap decoder, launch, im2col, mask filter and
 accumulator, the commit, neuron and encoder units and the core's control
 units), and the frontend's instance caching lets every instance with the same
 parameters share one module. The 64 gap decoders are therefore mapped once.
-A unit that takes a group or SPU index (``esn_spu``, ``esn_fetch_pair``,
-``esn_commit``, ``esn_neuron``, ``esn_wfetch``) is mapped once per index.
-The timing step reads the netlist flat, so every path between units is timed
-like any other.
+The group and SPU numbers reach ``esn_group``, ``esn_spu``, ``esn_fetch``,
+``esn_fetch_pair``, ``esn_commit`` and ``esn_neuron`` as input ports
+(``group_index_i``, ``spu_index_i``) tied to constants at the instance, not
+as parameters, so all four groups and all eight SPUs share one module each.
+The numbers only select data (a context's group fields, the SPU's kernel
+position parity, the output block and the group's membrane offset), which
+costs a few multiplexers per instance. ``esn_wfetch`` still takes its group as
+a parameter and is mapped four times. The timing step reads the netlist flat,
+so every path between units is timed like any other, and it groups the
+failing endpoints by the units that hold their start and end points.
+
+``esn_sensor`` carries the same four groups as ``esn_mem``, so its run does
+not map them again. ``make synth-esn_sensor`` first brings the ``esn_mem``
+netlist up to date, then synthesizes ``esn_sensor`` with ``esn_group`` as a
+black box, and ``syn/assemble.py`` copies the group module and every module
+below it from the ``esn_mem`` netlist into the result. The script fails
+unless the source holds exactly one group module and every black box is
+filled, and it counts the assembled cells and macros for the timing step,
+which checks them against the netlist it reads. The assembled netlist is then
+timed flat, with the paths between the binner, the core and the groups.
+
+A top has about 3.4 million cells, and timing it flat takes more memory than
+the synthesis. Loading the ``esn_mem`` netlist into OpenROAD takes 8 GB, the
+driver sizing with both corners grew past 16 GB, and a setup run at WC alone
+with the drivers as synthesized (``CORNERS=WC ESN_TIMING_REPAIR=0``) passed
+12 GB. ``syn/timing.tcl`` therefore times setup and hold in separate runs when
+``CORNERS`` names one corner, and a top needs a machine with about 20 GB free
+for its timing step.
 
 The flow refuses an array over 4,096 bits that is not a RAM wrapper. Two
 arrays exceed that and are not RAMs: the S-Buffer loader's double buffer of

@@ -32,11 +32,12 @@ if {$::env(SYNTH_HIERARCHICAL)} {
     esn_commit esn_neuron esn_gap_encoder esn_binner
   }
 
-  # Module names are the unit name, then a dollar sign and the path of the first instance
+  # Module names are the unit name, then a dollar sign and the path of the first instance. A
+  # black box keeps its plain name and is left alone.
   set present {}
   foreach module [tee -q -s result.string select -list-mod *] {
     set unit [lindex [split $module "\$"] 0]
-    if {$unit ne $::env(DESIGN_NAME) && [lsearch -exact $keep_units $unit] >= 0} {
+    if {$unit ne $module && [lsearch -exact $keep_units $unit] >= 0} {
       dict set present $unit 1
     }
   }

@@ -45,9 +45,39 @@ if {$netlist_cells != $cells || $netlist_macros != $macros} {
 # The reset tree is not buffered before placement, so recovery and removal checks are left out.
 set sta_recovery_removal_checks_enabled 0
 
+# A top is too large to time both corners in one run within the memory of a shared machine, so
+# CORNERS=WC and CORNERS=BC time its setup and its hold in two runs.
+set setup_check [expr {"WC" in $::env(CORNERS)}]
+set hold_check [expr {"BC" in $::env(CORNERS)}]
+puts "synth $::env(DESIGN_NAME): cells $cells, macros $macros"
+
 # Synthesis leaves some enables driving over a hundred loads from one small buffer. We size the
 # drivers as the floorplan step would, so the slack reflects logic depth rather than that slew.
-repair_design
+# On a top the resizer needs more memory than a shared machine has, so ESN_TIMING_REPAIR=0
+# leaves the drivers as synthesized and the slack then includes that slew.
+if {![info exists ::env(ESN_TIMING_REPAIR)] || $::env(ESN_TIMING_REPAIR)} {
+  repair_design
+} else {
+  puts "synth $::env(DESIGN_NAME): drivers not sized (ESN_TIMING_REPAIR=0)"
+}
+
+# Hold at the fast corner, for information only, because the clock is still ideal
+if {$hold_check} {
+  sta::redirect_string_begin
+  report_checks -path_delay min -scenes BC -group_path_count 1 -endpoint_path_count 1 \
+    -format summary -digits 0
+  set hold_summary [sta::redirect_string_end]
+  if {![regexp -line {^\S.*\s(-?\d+)\s*$} $hold_summary -> hold_slack]} {
+    fail "no hold path in the BC summary:\n$hold_summary"
+  }
+  set hold_failing [llength [find_timing_paths -path_delay min -scenes BC \
+    -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0]]
+  puts "synth $::env(DESIGN_NAME): worst hold slack $hold_slack ps at BC,\
+    $hold_failing endpoints at or below 0 ps"
+}
+if {!$setup_check} {
+  exit 0
+}
 
 sta::redirect_string_begin
 report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 \
@@ -56,21 +86,7 @@ set summary [sta::redirect_string_end]
 if {![regexp -line {^\S.*\s(-?\d+)\s*$} $summary -> slack]} {
   fail "no setup path in the WC summary:\n$summary"
 }
-
-# Hold at the fast corner, for information only, because the clock is still ideal
-sta::redirect_string_begin
-report_checks -path_delay min -scenes BC -group_path_count 1 -endpoint_path_count 1 \
-  -format summary -digits 0
-set hold_summary [sta::redirect_string_end]
-if {![regexp -line {^\S.*\s(-?\d+)\s*$} $hold_summary -> hold_slack]} {
-  fail "no hold path in the BC summary:\n$hold_summary"
-}
-set hold_failing [llength [find_timing_paths -path_delay min -scenes BC -group_path_count 10000000 \
-  -endpoint_path_count 1 -slack_max 0]]
-
-puts "synth $::env(DESIGN_NAME): cells $cells, macros $macros, worst setup slack $slack ps at WC"
-puts "synth $::env(DESIGN_NAME): worst hold slack $hold_slack ps at BC,\
-  $hold_failing endpoints at or below 0 ps"
+puts "synth $::env(DESIGN_NAME): worst setup slack $slack ps at WC"
 puts $summary
 report_checks -path_delay max -scenes WC -fields {fanout} -digits 0
 
