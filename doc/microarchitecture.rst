@@ -745,7 +745,7 @@ the synthesis. Loading the ``esn_mem`` netlist into OpenROAD takes 8 GB, the
 driver sizing with both corners grew past 16 GB, and a setup run at WC alone
 with the drivers as synthesized (``CORNERS=WC ESN_TIMING_REPAIR=0``) passed
 12 GB. ``syn/timing.tcl`` therefore times setup and hold in separate runs when
-``CORNERS`` names one corner, and a top needs a machine with about 20 GB free
+``CORNERS`` names one corner, and a top needs a machine with more than 16 GB free
 for its timing step.
 
 The flow refuses an array over 4,096 bits that is not a RAM wrapper. Two
