@@ -27,7 +27,8 @@
 #define ESN_REG_RESULT_LAST    0x17Cu
 #define ESN_NUM_SPUS           8u
 
-#define ESN_ID_VALUE 0x45534E01u
+#define ESN_ID_VALUE   0x45534E01u
+#define ESN_ID_RELEASE 0x01u /* low byte of ID */
 
 /* CTRL */
 #define ESN_CTRL_START (1u << 0)

@@ -324,10 +324,24 @@ int esn_scenario_rebase(void) {
    and the output regions of the layer before it are its input. Nothing is read beyond the layer
    where the chain ends or stops, except the next layer's descriptor, tables, masks and weights
    after a stop (find_next_layer_reach). A layer whose descriptor fails is read no further than
-   its descriptor. */
+   its descriptor. A beat outside every structure of the scenario, in a guard band, or in a
+   membrane or class-count area (written, never read, by esn_mem) is always wrong. The early
+   directory beats of input region (0, 0) lie inside that region, so they need no exception. */
 int esn_read_check(unsigned int addr, unsigned int beats) {
   static uint32_t reported = 0;
-  if (!bench.expected || bench.model_status) return 0;
+  if (!bench.expected) return 0;
+  if (bench.model_status) {
+    int bad = 0;
+    for (uint32_t beat = 0; beat < beats; beat++) {
+      const esn_area *area = esn_area_find(&bench.scenario.areas, (addr & ~15u) + BEAT_BYTES * beat);
+      if (!area || area->kind >= ESN_AREA_MEMBRANE) bad++;
+    }
+    if (bad && reported < REPORT_LIMIT) {
+      printf("esn_read_check: burst at 0x%08x reads %d beats outside the readable structures\n", addr, bad);
+      reported++;
+    }
+    return bad;
+  }
   uint32_t code = bench.result.err_code;
   int last = bench.result.stopped_layer >= 0 ? bench.result.stopped_layer : (int)bench.result.layers_done - 1;
   int descriptor_failed = code >= ESN_ERR_DESC_RANGE && code <= ESN_ERR_DESC_ALIGN;
@@ -335,16 +349,28 @@ int esn_read_check(unsigned int addr, unsigned int beats) {
   for (uint32_t beat = 0; beat < beats; beat++) {
     uint32_t beat_addr = (addr & ~15u) + BEAT_BYTES * beat;
     const esn_area *area = esn_area_find(&bench.scenario.areas, beat_addr);
-    if (!area) continue;
-    int reader;
-    switch (area->kind) {
-      case ESN_AREA_DESCRIPTOR:
-      case ESN_AREA_INPUT:
-      case ESN_AREA_WEIGHT:
-      case ESN_AREA_MASK:
-      case ESN_AREA_ROWPTR: reader = area->layer; break;
-      case ESN_AREA_OUTPUT: reader = area->layer + 1; break;
-      default: continue;
+    int reader = -1;
+    if (area) {
+      switch (area->kind) {
+        case ESN_AREA_DESCRIPTOR:
+        case ESN_AREA_INPUT:
+        case ESN_AREA_WEIGHT:
+        case ESN_AREA_MASK:
+        case ESN_AREA_ROWPTR: reader = area->layer; break;
+        case ESN_AREA_OUTPUT: reader = area->layer + 1; break;
+        default: break;
+      }
+    }
+    if (reader < 0) {
+      if (!bad && reported < REPORT_LIMIT) {
+        char text[160];
+        if (area) esn_area_describe(area, bench.expected, beat_addr, text, sizeof text);
+        printf("esn_read_check: beat 0x%08x is %s, which the block never reads\n", beat_addr,
+               area ? text : "outside every structure of the scenario");
+        reported++;
+      }
+      bad++;
+      continue;
     }
     int descriptor = area->kind == ESN_AREA_DESCRIPTOR;
     int input = area->kind == ESN_AREA_INPUT || area->kind == ESN_AREA_OUTPUT;

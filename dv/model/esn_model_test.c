@@ -684,6 +684,21 @@ static void test_dpi(void) {
     CHECK((esn_read_check(area->base, 2) != 0) == (area->layer == 1), "output of layer %d read %s", area->layer,
           area->layer == 1 ? "is ruled out" : "is allowed");
   }
+
+  /* Guard bands, membranes, class counts and memory outside every structure are never read */
+  int written_kinds = 0;
+  uint32_t highest = 0;
+  for (size_t index = 0; index < areas->count; index++) {
+    const esn_area *area = &areas->items[index];
+    if (area->base + area->bytes > highest) highest = area->base + area->bytes;
+    if (area->kind < ESN_AREA_MEMBRANE) continue;
+    written_kinds |= 1 << (area->kind - ESN_AREA_MEMBRANE);
+    CHECK(esn_read_check(area->base, 1) != 0, "read of area kind %d of layer %d is ruled out", area->kind,
+          area->layer);
+  }
+  CHECK(written_kinds == 7, "membrane, count and guard areas are found");
+  CHECK(esn_read_check((highest + 0x1000u) & ~15u, 1) != 0, "read past every structure is ruled out");
+  CHECK(esn_read_check(esn_scenario_chain_base() - 0x100000u, 2) == 2, "both beats below every structure count");
 }
 
 int main(void) {

@@ -3,13 +3,16 @@
 MODEL_DIR := dv/model
 MODEL_BUILD := $(BUILD)/model
 MODEL_CC ?= gcc
-MODEL_CFLAGS := -O2 -std=c99 -Wall -Wextra -Werror
+MODEL_CFLAGS := -O2 -std=c99 -Wall -Wextra -Werror -Iinclude
 
 # C files the top-level testbench adds to its Verilator build
 MODEL_SRCS := $(addprefix $(MODEL_DIR)/,esn_image.c esn_model.c esn_check.c esn_scenario.c esn_dpi.c)
 MODEL_HDRS := $(MODEL_DIR)/esn_model.h
 
-.PHONY: model-check model-test model-crosscheck model-dpi
+# The register table of include/esn_regs.h, linked into both top-level testbenches
+HEADER_DPI_SRCS := $(MODEL_DIR)/esn_regs_dpi.c
+
+.PHONY: model-check model-test model-crosscheck model-dpi model-regs-header
 
 $(MODEL_BUILD)/esn_model: $(MODEL_DIR)/esn_model_main.c $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
@@ -33,4 +36,9 @@ model-dpi: $(MODEL_DIR)/esn_dpi_smoke.sv $(MODEL_SRCS) $(MODEL_HDRS)
 	  || { tail -30 $(MODEL_BUILD)/dpi/build.log; exit 1; }
 	$(MODEL_BUILD)/dpi/esn_dpi_smoke
 
-model-check: model-test model-crosscheck model-dpi
+# The register header and the header test's table against the interface's register tables
+model-regs-header:
+	$(PYTHON) $(MODEL_DIR)/regs_header_check.py --header include/esn_regs.h --interface doc/interface.rst \
+	  --table $(HEADER_DPI_SRCS)
+
+model-check: model-test model-crosscheck model-dpi model-regs-header

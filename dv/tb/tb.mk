@@ -17,7 +17,7 @@ TB_VFLAGS := --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps -Wno-fata
 TB_RUNFLAGS := +verilator+rand+reset+2
 
 # The C side is C99, so it is compiled with its own flags and linked in as a library
-TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(MODEL_SRCS)))
+TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(MODEL_SRCS) $(HEADER_DPI_SRCS)))
 TB_MODEL_LIB ?= $(TB_BUILD)/libesn_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (chain, regs,
@@ -33,7 +33,8 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_err_shape top_err_malformed top_err_masktable perf_target perf_skew top_ext_chains \
   top_pruned_blocks top_err_streamed_decerr top_abort_streamed_write top_review_r2 top_review_r3 \
   top_maps_1x1 top_layer_change top_next_desc top_next_read_err top_next_masktable \
-  top_abort_next top_first_tile top_decoder_queue
+  top_abort_next top_first_tile top_decoder_queue top_header top_timesteps_mid top_abort_states \
+  top_reset_states top_matrix_short_k1 top_matrix_short_k3 top_matrix_short_k5 top_matrix_short_k7
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
@@ -91,6 +92,22 @@ TB_ARGS_top_k7_pads := +verilator+seed+28 +test=chain +seed=28 +spec="h=26 w=27 
   s=1 p=0 wo=3; k=7 s=1 p=3 wo=4; k=7 s=1 p=0 wo=5; k=7 s=1 p=0 wo=6; k=7 s=1 p=3 wo=7; k=7 s=1 \
   p=0 wo=8 | h=21 w=23 k=7 s=2 p=3 wo=3; k=7 s=2 p=0 wo=4 | h=19 w=21 k=7 s=2 p=0 wo=5; k=7 s=2 \
   p=0 wo=6 | h=19 w=19 wi=6 k=7 s=2 p=0 wo=7; k=7 s=2 p=0 wo=8"
+# The same combinations on the smallest maps that keep the second layer legal, one layer pair
+# per input width: the first layer reads widths 4, 6 and 8 and the second the first's 3, 5 and 7
+TB_SHORT_PAIR = $(2) wi=$(5) k=$(1) s=$(3) p=$(4) wo=$(6) t=1 $(TB_ACTIVE); k=$(1) s=$(3) p=$(4) \
+  wo=$(7) $(TB_ACTIVE)
+TB_SHORT_STRIDE = $(call TB_SHORT_PAIR,$(1),$(2),$(3),$(4),4,3,4) \
+  | $(call TB_SHORT_PAIR,$(1),$(2),$(3),$(4),6,5,6) | $(call TB_SHORT_PAIR,$(1),$(2),$(3),$(4),8,7,8)
+TB_MATRIX_SHORT = $(call TB_SHORT_STRIDE,$(1),$(3),1,0) | $(call TB_SHORT_STRIDE,$(1),$(4),2,0) \
+  $(if $(filter 1,$(1)),,| $(call TB_SHORT_STRIDE,$(1),$(3),1,$(2)) | $(call TB_SHORT_STRIDE,$(1),$(4),2,$(2)))
+TB_ARGS_top_matrix_short_k1 := +verilator+seed+131 +test=chain +seed=131 \
+  +spec="$(call TB_MATRIX_SHORT,1,0,h=4 w=5,h=7 w=7)"
+TB_ARGS_top_matrix_short_k3 := +verilator+seed+132 +test=chain +seed=132 \
+  +spec="$(call TB_MATRIX_SHORT,3,1,h=6 w=7,h=9 w=11)"
+TB_ARGS_top_matrix_short_k5 := +verilator+seed+133 +test=chain +seed=133 \
+  +spec="$(call TB_MATRIX_SHORT,5,2,h=10 w=11,h=15 w=15)"
+TB_ARGS_top_matrix_short_k7 := +verilator+seed+134 +test=chain +seed=134 \
+  +spec="$(call TB_MATRIX_SHORT,7,3,h=14 w=14,h=21 w=21)"
 TB_ARGS_top_matrix_k1 := +verilator+seed+91 +test=chain +seed=91 +spec="$(call TB_MATRIX,1,0)"
 TB_ARGS_top_matrix_k3 := +verilator+seed+92 +test=chain +seed=92 +spec="$(call TB_MATRIX,3,1)"
 TB_ARGS_top_matrix_k5 := +verilator+seed+93 +test=chain +seed=93 +spec="$(call TB_MATRIX,5,2)"
@@ -118,6 +135,9 @@ TB_ARGS_top_maps_1x1 := +verilator+seed+96 +test=chain +seed=96 +spec="h=1 w=1 c
 TB_ARGS_top_classifier_1x1 := +verilator+seed+30 +test=chain +seed=30 +spec="h=1 w=1 cin=32 \
   cout=10 k=1 t=4 cls=1 retain=1 density=0.5 | h=1 w=1 cin=16 cout=10 k=1 t=32 cls=1 retain=1 \
   density=0.6"
+# T between 9 and 31, one layer each
+TB_ARGS_top_timesteps_mid := +verilator+seed+135 +test=chain +seed=135 +spec="h=4 w=5 t=9 \
+  $(TB_ACTIVE) | h=3 w=4 t=16 $(TB_ACTIVE) | h=3 w=3 t=17 density=0.3 | h=2 w=3 k=1 t=31 $(TB_ACTIVE)"
 TB_ARGS_top_timesteps := +verilator+seed+33 +test=chain +seed=33 \
   +spec="h=8 w=8 t=1 | h=6 w=6 t=32 density=0.3"
 TB_ARGS_top_latency_bp := +verilator+seed+34 +test=chain +seed=34 +latency=250 +bp=30 \
@@ -152,6 +172,14 @@ TB_ARGS_top_neuron := +verilator+seed+36 +test=chain +seed=36 +spec="h=8 w=8 cou
 
 # Control, abort and reset
 TB_ARGS_top_regs := +verilator+seed+2 +test=regs +seed=2
+TB_ARGS_top_header := +verilator+seed+3 +test=header +seed=3 +spec="h=8 w=8 cin=16 cout=16 t=1"
+# ABORT and reset aimed at every cycle of a chain that stops on its descriptor, of the start
+# and end of two chains that run, and of the flush after an ABORT. The short read latency
+# keeps the descriptor read, and so the sweep, short.
+TB_AIMED := +latency=6 +wlatency=4 +spec="@desc=height h=4 w=4 | h=5 w=5 cin=16 cout=16 t=1 cls=1; \
+  cout=10 k=1 | h=4 w=4 cin=16 cout=16 t=1 k=1"
+TB_ARGS_top_abort_states := +verilator+seed+62 +test=abort_states +seed=62 $(TB_AIMED)
+TB_ARGS_top_reset_states := +verilator+seed+63 +test=reset_states +seed=63 $(TB_AIMED)
 TB_ARGS_top_busy := +verilator+seed+41 +test=busy +seed=41 +bp=20 \
   +spec="h=12 w=12 cin=32 cout=32 t=2; cout=16"
 TB_ARGS_top_repeat := +verilator+seed+42 +test=repeat +seed=42 \
@@ -296,12 +324,14 @@ $(TB_BUILD)/model/%.o: $(MODEL_DIR)/%.c $(MODEL_HDRS)
 	@mkdir -p $(dir $@)
 	$(or $(MODEL_CC),gcc) $(MODEL_CFLAGS) -c -o $@ $<
 
+$(TB_BUILD)/model/esn_regs_dpi.o: include/esn_regs.h
+
 $(TB_BUILD)/libesn_model.a: $(TB_MODEL_OBJS)
 	@test -n "$(strip $(TB_MODEL_OBJS))" || { echo "tb: no C model sources (MODEL_SRCS)"; exit 1; }
 	rm -f $@
 	ar rcs $@ $^
 
-$(TB_BIN): $(TB_SRCS) $(TB_DIR)/esn_tb_apb.svh $(TB_DIR)/esn_tb_ports.svh $(TB_RTL) $(TB_MODEL_LIB)
+$(TB_BIN): $(TB_SRCS) $(TB_DIR)/esn_tb_apb.svh $(TB_DIR)/esn_tb_ports.svh $(TB_DIR)/esn_tb_header.svh $(TB_RTL) $(TB_MODEL_LIB)
 	@mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_BUILD) -o tb_esn_mem --top-module tb_esn_mem \
 	  $(TB_RTL) $(TB_SRCS) $(abspath $(TB_MODEL_LIB)) > $(TB_BUILD)/build.log 2>&1 \

@@ -5,6 +5,7 @@ module tb_esn_mem;
 
   localparam int unsigned PollInterval = 256;
   localparam int unsigned ResetCycles = 4;
+  localparam longint unsigned AimSlack = 4;
   localparam logic [31:0] IrqChainEnd = IrqDone | IrqError | IrqAborted;
   localparam int unsigned RegisterCount = (RegLastMapped >> 2) + 1;
 
@@ -77,6 +78,8 @@ module tb_esn_mem;
   longint unsigned area_seen_cycle;
   int unsigned thin_rows;
   int unsigned reset_count;
+  longint unsigned aim_early;
+  longint unsigned aim_late;
 
   // Chain state
   logic [31:0] chain_base;
@@ -158,6 +161,7 @@ module tb_esn_mem;
   end
 
   `include "dv/tb/esn_tb_apb.svh"
+  `include "dv/tb/esn_tb_header.svh"
 
   // Register snapshot
   function automatic logic [31:0] snapshot(int unsigned offset);
@@ -785,6 +789,178 @@ module tb_esn_mem;
     end
   endtask
 
+  // Register header: reset values and field positions, then the CTRL and STATUS bits of the
+  // header on a running chain, which is aborted and run again
+  task automatic test_header();
+    logic [31:0] value;
+    int unsigned layers;
+
+    check_register_header(1'b0);
+    build_chain(0);
+    reg_write(RegChainBase, chain_base);
+    reg_write(RegIrqEnable, IrqChainEnd);
+    u_memory.clear_errors();
+    reg_write(header_offset("CTRL"), esn_header_value(HeaderCtrlStart));
+    start_cycle = cycle;
+    reg_read(header_offset("STATUS"), value);
+    if ((value & esn_header_value(HeaderStatusBusy)) == 0)
+      tb_error($sformatf("STATUS 0x%08x after START, the header's BUSY bit is clear", value));
+    reg_write(header_offset("CTRL"), esn_header_value(HeaderCtrlAbort));
+    wait_chain_end(1'b1);
+    reg_expect(header_offset("STATUS"), '0,
+               esn_header_value(HeaderStatusBusy) | esn_header_value(HeaderStatusFlushing),
+               "STATUS after ABORT");
+    reg_expect(header_offset("IRQ_STATUS"), esn_header_value(HeaderIrqAborted), '1, "IRQ_STATUS after ABORT");
+    reg_expect(header_offset("ERR_CODE"), esn_header_value(HeaderErrAborted), '1, "ERR_CODE after ABORT");
+    reg_read(header_offset("LAYERS_DONE"), value);
+    layers = value;
+    if (esn_scenario_check_partial(layers) != 0)
+      tb_error($sformatf("memory differs from the model outside the aborted layer %0d", layers));
+    reg_write(header_offset("IRQ_STATUS"), '1);
+
+    start_chain(CtrlStart);
+    wait_chain_end(1'b1);
+    check_chain_end(1'b1);
+    reg_expect(header_offset("IRQ_STATUS"), esn_header_value(HeaderIrqDone), '1, "IRQ_STATUS after the chain");
+    reg_expect(header_offset("ERR_CODE"), esn_header_value(HeaderErrNone), '1, "ERR_CODE after the chain");
+  endtask
+
+  // One ABORT or reset, aimed at the cycle `offset` cycles after the START pready cycle, or
+  // after the pready cycle of an ABORT that comes `first_abort` cycles after START. The chain
+  // ends, undisturbed, `length` cycles after START. Within AimSlack cycles of that end either
+  // outcome is taken, because the block may finish in the cycle of the request and a run can
+  // differ from the measured one by a cycle or two.
+  task automatic aimed_trial(input bit use_reset, input longint unsigned offset, input longint first_abort,
+                             input longint unsigned length, input logic [31:0] clean_code);
+    logic [31:0] irq_status;
+    logic [31:0] code;
+    logic [31:0] address;
+    logic [31:0] layers;
+    longint unsigned request_cycle;
+    bit late;
+    bit early;
+
+    start_chain(CtrlStart);
+    if (first_abort >= 0) begin
+      repeat (first_abort) @(posedge clk_i);
+      reg_write(RegCtrl, CtrlAbort);
+    end
+    repeat (offset) @(posedge clk_i);
+
+    if (use_reset) begin
+      request_cycle = cycle - start_cycle;
+      $display("[%0d] reset %0d cycles after START%s", cycle, request_cycle,
+               first_abort >= 0 ? " in the flush of an ABORT" : "");
+      apply_reset(1'b1);
+      wait_reset_exit();
+      if (!u_memory.idle()) tb_error("AXI memory not idle after reset");
+      reg_expect(RegStatus, '0, '1, $sformatf("STATUS after a reset %0d cycles after START", request_cycle));
+      reg_expect(RegIrqStatus, '0, '1, "IRQ_STATUS after reset");
+      reg_expect(RegErrCode, '0, '1, "ERR_CODE after reset");
+      reg_expect(RegLayersDone, '0, '1, "LAYERS_DONE after reset");
+      if (irq_o) tb_error("irq_o after reset");
+      return;
+    end
+
+    // The ABORT's pready cycle is two cycles after its setup cycle
+    reg_write(RegCtrl, CtrlAbort);
+    request_cycle = cycle - start_cycle;
+    wait_chain_end(1'b1);
+    if (!u_memory.idle()) tb_error("AXI bursts still in flight after the chain ended");
+    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after the aimed ABORT");
+    reg_read(RegIrqStatus, irq_status);
+    reg_read(RegErrCode, code);
+    reg_read(RegErrAddr, address);
+    reg_read(RegLayersDone, layers);
+    early = request_cycle + AimSlack < length;
+    late = request_cycle > length + AimSlack;
+    if (first_abort >= 0) early = 1'b1;
+    $display("[%0d] ABORT %0d cycles after START%s: code %0d, IRQ_STATUS 0x%0x, LAYERS_DONE %0d", cycle,
+             request_cycle, first_abort >= 0 ? " in the flush of another" : "", code, irq_status, layers);
+    if (code == ErrAborted) begin
+      if (late)
+        tb_error($sformatf("ABORT %0d cycles after START, after the chain ended at %0d, reported ABORTED",
+                           request_cycle, length));
+      if ((irq_status & IrqChainEnd) != IrqAborted || address != 0)
+        tb_error($sformatf("ABORTED with IRQ_STATUS 0x%0x ERR_ADDR 0x%08x", irq_status, address));
+      if (esn_scenario_check_partial(layers) != 0)
+        tb_error($sformatf("memory differs from the model outside the aborted layer %0d", layers));
+    end else begin
+      if (early && !(clean_code >= 1 && clean_code <= 3))
+        tb_error($sformatf("ABORT %0d cycles after START, before the chain ends at %0d, reported code %0d",
+                           request_cycle, length, code));
+      if (code != clean_code)
+        tb_error($sformatf("ABORT %0d cycles after START: code %0d, the chain alone ends with %0d",
+                           request_cycle, code, clean_code));
+      else if (code == 0 && esn_scenario_check() != 0)
+        tb_error("memory differs from the model after the chain ended before the ABORT");
+      if ((irq_status & IrqChainEnd) != (code == 0 ? IrqDone : IrqError))
+        tb_error($sformatf("code %0d with IRQ_STATUS 0x%0x", code, irq_status));
+    end
+    reg_write(RegIrqStatus, IrqMemBits);
+  endtask
+
+  // ABORT (or reset) aimed at every cycle from START to past the end of each chain that
+  // stops on its descriptor, and at every cycle of the start and of the end of each chain
+  // that runs, so that one lands in each sequencer state. The flush of an ABORT is aimed at
+  // the same way. Each chain runs whole and is checked before and after.
+  task automatic test_aimed(input bit use_reset);
+    longint unsigned length;
+    longint unsigned flush_length;
+    longint unsigned first_abort;
+    logic [31:0] clean_code;
+    longint unsigned trials = 0;
+
+    for (int unsigned index = 0; index < chain_specs.size(); index++) begin
+      // The second run gives the length, because the first may wait for the psum sweep
+      build_chain(index);
+      for (int run = 0; run < 2; run++) begin
+        start_chain(CtrlStart);
+        wait_chain_end(1'b1);
+        check_chain_end(1'b1);
+        reg_write(RegIrqStatus, IrqMemBits);
+      end
+      length = end_cycle - start_cycle;
+      clean_code = snapshot(RegErrCode);
+      $display("[%0d] chain %0d alone: %0d cycles, code %0d", cycle, index, length, clean_code);
+
+      // Later layers of an aborted run keep what the whole runs wrote, so the model starts from
+      // the memory as it is now
+      if (esn_scenario_rebase() != 0) tb_error("model rebase after the whole runs failed");
+
+      for (longint unsigned offset = 0; offset <= length + AimSlack; offset++) begin
+        if (offset == aim_early && length > aim_early + aim_late) offset = length - aim_late;
+        aimed_trial(use_reset, offset, -1, length, clean_code);
+        trials++;
+      end
+
+      // The flush of an ABORT in mid-chain, and the cycles after it
+      if (clean_code == 0) begin
+        first_abort = length / 2;
+        start_chain(CtrlStart);
+        repeat (first_abort) @(posedge clk_i);
+        reg_write(RegCtrl, CtrlAbort);
+        first_abort = cycle - start_cycle;
+        wait_chain_end(1'b1);
+        flush_length = end_cycle - start_cycle - first_abort;
+        reg_expect(RegErrCode, ErrAborted, '1, "ERR_CODE after the ABORT in mid-chain");
+        reg_write(RegIrqStatus, IrqMemBits);
+        $display("[%0d] chain %0d: flush of an ABORT %0d cycles after START takes %0d cycles", cycle, index,
+                 first_abort, flush_length);
+        for (longint unsigned offset = 0; offset <= flush_length + 2; offset++) begin
+          aimed_trial(use_reset, offset, longint'(length / 2), length, clean_code);
+          trials++;
+        end
+      end
+
+      start_chain(CtrlStart);
+      wait_chain_end(1'b1);
+      check_chain_end(1'b1);
+      check_irq_line(snapshot(RegIrqStatus));
+    end
+    $display("[%0d] %0d aimed %s", cycle, trials, use_reset ? "resets" : "aborts");
+  endtask
+
   // +abort_at=KIND:LAYER aborts after_cycles after the first read of that area of that layer,
   // KIND being desc, rowptr, mask or weight
   function automatic void parse_abort_area(string text);
@@ -838,6 +1014,8 @@ module tb_esn_mem;
     if (abort_at != "") parse_abort_area(abort_at);
     if (!$value$plusargs("thin=%d", thin_rows)) thin_rows = 0;
     if (!$value$plusargs("resets=%d", reset_count)) reset_count = 4;
+    if (!$value$plusargs("aim_early=%d", aim_early)) aim_early = 48;
+    if (!$value$plusargs("aim_late=%d", aim_late)) aim_late = 24;
     if (after_cycles == 0 && after_reads == 0 && after_writes == 0 && abort_at == "") after_reads = 24;
     split_chains(spec_list);
 
@@ -861,6 +1039,9 @@ module tb_esn_mem;
       "abort": test_abort();
       "reset": test_reset();
       "reset_points": test_reset_points();
+      "header": test_header();
+      "abort_states": test_aimed(1'b0);
+      "reset_states": test_aimed(1'b1);
       default: begin
         tb_error($sformatf("unknown test kind %s", test_kind));
         finish_test();
@@ -869,7 +1050,7 @@ module tb_esn_mem;
     if (perf_kind != "") report_performance();
 
     // Remaining chains back to back
-    if (test_kind != "regs") begin
+    if (test_kind != "regs" && test_kind != "abort_states" && test_kind != "reset_states") begin
       for (int index = 1; index < chain_specs.size(); index++) begin
         if (test_kind == "repeat") test_repeat(32'(index));
         else run_chain(32'(index), CtrlStart);
