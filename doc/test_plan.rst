@@ -50,8 +50,12 @@ chain ends may be read. A chain that stops may have read the next layer's
 descriptor, and that layer's tables, masks and weights too when its
 descriptor passes its checks, but never its input. A layer whose descriptor
 fails is read no further than the descriptor. Descriptor reads are checked
-like the others, and reads outside every structure the scenario allocated
-are not checked. A layer's first read of its input must also wait until
+like the others. A read beat outside every structure the scenario allocated,
+in a guard band, or in a membrane or class-count area fails too, because
+``esn_mem`` only writes those. The directory beats that the block reads
+early, right after a descriptor passes its checks, lie in input region
+``(0, 0)``, so the stride-2 beat that no window needs is an ordinary read of
+that region. A layer's first read of its input must also wait until
 every write burst of the layer before has its response, and the testbench
 fails a read of the previous layer's output regions issued while a write is
 still open.
@@ -74,6 +78,16 @@ with what their logs show.
      - ``test-top-long``
      - 84 layers, each with 105 to 25,502 events and 190 to 5,214 output
        spikes
+   * -
+     - ``top_matrix_short_k1``, ``top_matrix_short_k3``,
+       ``top_matrix_short_k5``, ``top_matrix_short_k7``
+     - ``test-top``
+     - The same combinations on the smallest maps that keep the second
+       layer legal (4 x 5 to 21 x 21) with ``T = 1``. The first layer of
+       each pair reads widths 4, 6 and 8 and the second 3, 5 and 7, so each
+       kernel, stride and padding sees every input and output width. These
+       tests reach the ``shape_in`` and ``shape_out`` cover points in
+       ``make test``.
    * -
      - ``top_k1``, ``top_k3``, ``top_k5``, ``top_k7``, ``top_k3_pads``,
        ``top_k5_pads``, ``top_k7_pads``
@@ -160,6 +174,11 @@ with what their logs show.
      - ``test-top``
      - 424 and 7,771 events on 8 x 8 and 6 x 6 maps, and T = 32 on a 1 x 1
        classifier
+   * - T from 9 to 31
+     - ``top_timesteps_mid``
+     - ``test-top``
+     - One-layer chains with T of 9, 16, 17 and 31 on maps of 2 x 3 to
+       4 x 5
    * - Chains whose shapes change sharply
      - ``top_shapes``; ``top_channels_wide``
      - ``test-top``
@@ -173,6 +192,27 @@ with what their logs show.
        at five and three evenly spread points of a run, each with writes
        under way. The AXI memory is reset with the block. The cover points
        ``reset.<state>`` count the sequencer state each reset lands in.
+   * - ``ABORT`` and reset aimed at every sequencer state
+     - ``top_abort_states``, ``top_reset_states``
+     - ``test-top``
+     - Three chains with a read latency of 6 cycles: one that stops on its
+       descriptor, a two-layer classifier chain and a one-layer chain.
+       Each runs alone first, twice, and the second run gives its length.
+       Then ``ABORT`` (or a reset at a random point of the cycle) is aimed
+       at every cycle from ``START`` to four cycles past the end of the
+       failing chain, at the first 48 and the last 24 cycles of each chain
+       that runs and the four cycles after its end, and at every cycle of
+       the flush of an ``ABORT`` placed in mid-chain. The descriptor AR is taken in the cycle after ``START``,
+       before an ``ABORT`` written after it can land, so no ``ABORT`` meets
+       the descriptor request (``abort.DescReq`` is listed as known).
+       After each, the block must be idle with the AXI memory quiet. An
+       ``ABORT`` must end with ``ABORTED``, ``ERR_ADDR`` zero and memory
+       matching the model outside the stopped layer, unless the chain
+       ended before it (within four cycles of the end either outcome is
+       taken, and on the failing chain its descriptor error may win). A
+       reset must leave every register at its reset value. Each chain runs
+       whole once more at the end. The cover points ``abort.<state>`` and
+       ``reset.<state>`` show which states were hit.
    * - An APB access and a layer start in the first cycle after reset
      - ``top_reset``, ``top_reset_points``, ``top_regs`` (APB phases
        against the end of reset)
@@ -224,6 +264,24 @@ with what their logs show.
        ``CHAIN_BASE`` while busy; START with the interrupt pending;
        ``irq_o`` after each ``IRQ_ENABLE`` and ``IRQ_STATUS`` write;
        ``CYCLES`` against the rise of ``irq_o``; ``ERR_ADDR`` of AXI errors
+   * - The register header ``include/esn_regs.h``
+     - ``top_header``, ``sensor_header``; ``make model-regs-header``
+     - ``test-top``, ``test-sensor``, ``model-check``
+     - Every register the header names is read after reset against its
+       reset value, at the header's offset (``pslverr`` and zero for the
+       sensor registers in ``esn_mem``), and the ID release byte against
+       ``ESN_ID_RELEASE``. Read-only registers ignore a write. Each field
+       of the read-write registers is written alone with ones, a random
+       value and zero at the header's shift and mask, and each register
+       with all ones must read back exactly its fields. ``esn_mem`` then
+       starts a chain with ``ESN_CTRL_START``, reads ``ESN_STATUS_BUSY``,
+       aborts with ``ESN_CTRL_ABORT`` and expects ``ESN_IRQ_ABORTED`` and
+       ``ESN_ERR_ABORTED``, and ``esn_sensor`` sets ``ESN_BIN_CTRL_ENABLE``
+       and reads ``ESN_BIN_STATUS_SWEEPING``. The register table of the
+       test (``dv/model/esn_regs_dpi.c``) takes every offset and field from
+       the header, and ``make model-regs-header`` compares the header's
+       offsets, bit fields and ID and the table's types and reset values
+       with the register tables of ``interface.rst``.
    * - Design review cases R1 to R14
      - ``top_review_r2``, ``top_review_r3``, ``top_review_r11``, and the
        tests named in ``design_review.rst``
@@ -283,31 +341,23 @@ Results
 ~~~~~~~
 
 The last runs of both lists, each with ``JOBS=2`` on a shared 8-core machine
-under a load average of about 15, after a testbench build of about 8
-minutes:
+under a load average of about 20, after a testbench build of 17 minutes:
 
 ======================  =====  ======  ===========  ======  ============
 Target                  Tests  Passed  Known fails  Failed  Wall-clock
 ======================  =====  ======  ===========  ======  ============
-``make test-top``       49     48      1            0       8 minutes
-``make test-top-long``  17     17      0            0       11 minutes
+``make test-top``       64     63      1            0       25 minutes
+``make test-top-long``  19     19      0            0       23 minutes
 ======================  =====  ======  ===========  ======  ============
 
-The known failure is ``perf_target`` at 0.285 of the 512-add peak against the
-required 0.35. ``top_review_r11`` reports an SPU utilization of 0.65 with no
-SPU cycle spent waiting for a weight block, and ``perf_target_w8`` reaches
-0.278 of the peak with the decoders starved on S-Buffer reads in 1.3% of SPU
-cycles (0.2% at 4 bits in ``perf_target``).
-
-The table predates the seven tests added to ``make test-top`` for the
-next-layer reads (``top_layer_change`` to ``top_decoder_queue``) and
-``top_ring_private`` in the long list. Those seven passed when run on their
-own, twice, and ``top_ring_private`` passed in 54,026 cycles. ``top_regs``,
-``top_smoke``, ``top_shapes``, ``top_k1`` to ``top_k5``, ``top_err_desc``,
-``top_err_masktable``, ``top_err_shape``, ``top_err_read``, ``top_err_write``,
-``top_err_streamed``, ``top_err_malformed``, ``top_abort`` and ``top_reset``
-passed with the new read check. The whole list has not been run again since
-the read check changed.
+Both lists ran with the read check that fails reads outside every readable
+structure. The known failure is ``perf_target`` at 0.342 of the 512-add peak
+against the required 0.35. The eight tests added to ``make test-top`` for
+the header, the aimed aborts and resets, T from 9 to 31 and the short shape
+matrices took 512 of the list's 2,787 seconds of test time (from the start
+of each log to its status file). The longest of them are
+``top_abort_states`` (110 s, 217 aimed aborts) and ``top_reset_states``
+(100 s, 217 aimed resets), and ``top_matrix_short_k7`` (98 s).
 
 A layer is streamed when its weights do not stay resident for a pass
 (``ceil(C_in / 16) * k^2`` above 128), for example ``C_in = 48`` with a 7 x 7
@@ -405,6 +455,15 @@ idle timeout (see the known failures in ``dv/tb/sensor.mk``), and
 had been judged. The testbench now waits 16 cycles more before it looks for
 a held word, and that change has not been run yet.
 
+On this design the sensor testbench was built once more for the header and
+class read-back tests, and six tests were run with ``JOBS=2``:
+``sensor_header``, ``sensor_class_read_error``, ``sensor_smoke``,
+``sensor_reset`` and ``sensor_abort_class`` passed, and ``sensor_class_error``
+failed on the class word of its errored beat (listed in
+``TB_SENSOR_KNOWN_FAIL``). In ``sensor_class_read_error`` two words of the
+first beat went out before the error on the second. The whole of ``make
+test-sensor`` and ``make test-sensor-long`` was not run on this design.
+
 ============================  ======================================  ==========================
 Item                          Test and what it checks                 Make target
 ============================  ======================================  ==========================
@@ -479,7 +538,7 @@ Write error on a scan         ``sensor_scan_error``: SLVERR on the    ``make tes
                               ``ERR_ADDR`` and ``IRQ_STATUS`` of the
                               flush from idle, no chain from the
                               faulty set, then the stream again
-Enable and disable while the  ``sensor_enable_running``: disable     ``make test-sensor``
+Enable and disable while the  ``sensor_enable_running``: disable      ``make test-sensor``
 binner's chain runs           while a binner chain runs (the chain
                               ends normally, its set stays full
                               until it has done a layer), then
@@ -493,13 +552,19 @@ a chain runs                  on the last region of set 1 while
 Read error on the class       ``sensor_class_error``: SLVERR on the   ``make test-sensor``
 counts                        first count beat. ``AXI_READ`` at that
                               burst, every layer counted, memory as
-                              the model wrote it, no ``tlast``
+                              the model wrote it, no ``tlast`` and
+                              no class word (a known failure: one
+                              word of the errored beat is sent);
+                              ``sensor_class_read_error``: the same
+                              on the second beat of ten counts, with
+                              no class backpressure, and at most the
+                              four words of the first beat
 Flush while a scan reads      ``sensor_abort_scan``: ``ABORT`` at     ``make test-sensor``
                               the first write burst of a 128-row
                               scan while a chain runs, then two
                               inferences whose regions show no bit
                               of the stopped scan
-Result registers against the  ``sensor_result_race`` (above)         ``make test-sensor``
+Result registers against the  ``sensor_result_race`` (above)          ``make test-sensor``
 end cycle
 ``START`` against a request   ``sensor_race``: a set fills while an   ``make test-sensor``
                               APB chain runs, and ``START`` at seven
@@ -997,37 +1062,38 @@ run only when every test named for it ran, unless its note starts with
        (``esn_gap_decoder_cover``)
      - Stage 4 of every gap decoder
 
-The cover modules compile: a Verilator lint of ``esn_sensor`` with the cover
-modules and their bindings read in passed, and the last version of
-``esn_core_cover`` was linted on its own. Both top-level
-testbenches pick up ``esn_cover_bind.sv`` from ``rtl/checkers``. No hit count
-has been printed yet, because neither top-level list has run with them on
-the shared machine (see above), so no point is shown hit so far, including the
-three that the table above used to argue from the stimulus only.
-``make cover-report`` after a run of ``make test`` prints them.
+The tests that reach the points without a test of their own before are
+``top_timesteps_mid`` (``timesteps.9_16`` and ``timesteps.17_31``),
+``top_matrix_short_k1`` to ``top_matrix_short_k7`` (the ``shape_in`` and
+``shape_out`` bins in ``make test``), ``top_abort_states`` and
+``top_reset_states`` (``abort.<state>`` and ``reset.<state>``) and
+``sensor_class_read_error`` (``error.AxiRead.Class``: the read error on the
+class-count read-back lands in the ``Class`` state, not in ``Idle`` as the
+point first said). The one-cycle states
+(``CheckRange``, ``CheckShape``, ``CheckDone``, ``Clear``, ``Settle``,
+``Report``) are reached only because these tests aim a request at every
+cycle of a window. ``make cover-report`` after ``make test-top`` on this
+design counted every ``abort.<state>`` and ``reset.<state>`` point of
+``esn_mem`` but three:
 
-Some required points name a test that no list holds. Each is a case the
-top-level lists still lack:
+* ``abort.Idle``: an ``ABORT`` written while the block is idle, alone
+  (``top_regs``, and 15 of the aimed aborts, which land after the chain has
+  ended) or together with ``START`` (``top_busy``, ``top_repeat``), is never
+  counted. The point cannot be reached from the ports as it is sampled, and
+  its note in ``dv/cover/cover_points.tsv`` says so.
+* ``abort.DescReq`` and ``error.Aborted.DescReq``: the descriptor AR is
+  accepted in the cycle after ``START`` when the memory is ready, and an
+  ``ABORT`` lands at the earliest three cycles after the ``START`` pready
+  cycle. Holding AR in the AXI memory would reach them. Both are listed as
+  known in the table.
 
-========================  ====================================================
-Missing test              Points it should reach
-========================  ====================================================
-``top_timesteps_mid``     ``timesteps.9_16`` and ``timesteps.17_31``: a layer
-                          with T between 9 and 31
-``top_abort_states``      ``abort.<state>`` for the descriptor read, the three
-                          check cycles, the flush and its clear, settle and
-                          report cycles, and an abort while idle: ``ABORT``
-                          aimed at each sequencer state
-``top_reset_states``      ``reset.<state>`` for every state but ``Run`` and
-                          ``Idle``: a reset aimed at each sequencer state
-``sensor_class_read_error``  ``error.AxiRead.Idle``: a read error on the
-                          class-count read-back (README known issues)
-========================  ====================================================
-
-The one-cycle states (``CheckRange``, ``CheckShape``, ``CheckDone``,
-``Clear``, ``Settle``, ``Report``) can only be hit by a test that counts
-cycles from a known event, for example from the last descriptor beat. The
-block holds ``rready`` and ``bready`` high once out of reset, so the R and B
-channels never stall. ``axi_stall.r`` and ``axi_stall.b`` are printed but
-not required.
+``reset.Class`` had no hit in ``top_reset_states``, although its classifier
+chain is reset in each of its last 24 cycles and the four after its end.
+In ``esn_mem`` the class counts are written, not read back and streamed.
+``sensor_reset`` resets at a random point of a chain and missed the class
+read-back too, so the point is listed as known until a sensor test aims a
+reset at it. The block holds
+``rready`` and ``bready`` high once out of reset, so the R and B channels
+never stall, and ``axi_stall.r`` and ``axi_stall.b`` are printed but not
+required.
 

@@ -33,7 +33,7 @@ unsigned int esn_sensor_expect_reg(unsigned int offset, int *known);
 void esn_sensor_chain_stopped(unsigned int code, int counts_known);
 void esn_sensor_idle_flush(void);
 unsigned int esn_sensor_expect_result(unsigned int offset, int *known);
-void esn_sensor_count_fault(unsigned int chain, unsigned int resp);
+void esn_sensor_count_fault(unsigned int chain, unsigned int beat, unsigned int resp);
 unsigned int esn_sensor_class_words(void);
 unsigned int esn_sensor_class_word(unsigned int index);
 int esn_sensor_stream(const char *spec, unsigned int seed);
@@ -341,8 +341,8 @@ void esn_sensor_idle_flush(void) {
   sensor.stop_counts_known = 0;
 }
 
-/* An error response to the first beat of a chain's class counts */
-void esn_sensor_count_fault(unsigned int chain, unsigned int resp) {
+/* An error response to one beat of a chain's class counts (four counts a beat) */
+void esn_sensor_count_fault(unsigned int chain, unsigned int beat, unsigned int resp) {
   uint32_t addr = sensor.chain_base[chain % CHAINS], count_base = 0;
   for (uint32_t layer = 0; layer < sensor.layers; layer++) {
     uint32_t words[ESN_DESC_WORDS];
@@ -353,7 +353,7 @@ void esn_sensor_count_fault(unsigned int chain, unsigned int resp) {
     if (desc.classifier) count_base = desc.count_base;
     addr = desc.next;
   }
-  esn_dpi_set_fault(count_base, 0, resp);
+  esn_dpi_set_fault(count_base + BEAT * beat, 0, resp);
 }
 
 unsigned int esn_sensor_expect_result(unsigned int offset, int *known) {

@@ -25,7 +25,7 @@ SENSOR_RTL_LIST := rtl/esn_sensor.f
 SENSOR_RTL = $(call top_files,esn_sensor) $(wildcard rtl/checkers/*.sv)
 SENSOR_SRCS := $(TB_DIR)/esn_tb_pkg.sv $(TB_DIR)/esn_axi_mem.sv $(TB_DIR)/esn_axi_chk.sv \
   $(TB_DIR)/tb_esn_sensor.sv
-SENSOR_MODEL_SRCS := $(MODEL_SRCS) $(BINNER_SRCS) $(MODEL_DIR)/esn_sensor_dpi.c
+SENSOR_MODEL_SRCS := $(MODEL_SRCS) $(HEADER_DPI_SRCS) $(BINNER_SRCS) $(MODEL_DIR)/esn_sensor_dpi.c
 SENSOR_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(SENSOR_MODEL_SRCS)))
 SENSOR_MODEL_LIB := $(SENSOR_BUILD)/libesn_sensor_model.a
 
@@ -45,7 +45,8 @@ TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sens
   sensor_range sensor_still_markers sensor_still_idle sensor_idle_edges sensor_backpressure \
   sensor_enable sensor_abort sensor_abort_class sensor_reset sensor_race sensor_scan_error \
   sensor_reenable sensor_enable_running sensor_scan_error_running sensor_class_error \
-  sensor_abort_scan sensor_idle_close sensor_counters_live sensor_result_race
+  sensor_abort_scan sensor_idle_close sensor_counters_live sensor_result_race sensor_header \
+  sensor_class_read_error
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
 # Known failures, one reason each:
@@ -60,8 +61,10 @@ TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 #                         into a new window, where the interface keeps it in the closing one
 #   sensor_idle_edges     the window of inference 5 holds words that the model places in the
 #                         next one
+#   sensor_class_error    one class word is sent from the count beat answered with SLVERR, where
+#                         the interface allows no word of an errored beat
 TB_SENSOR_KNOWN_FAIL := sensor_scan_error sensor_result_race sensor_counters_live \
-  sensor_idle_close sensor_idle_edges
+  sensor_idle_close sensor_idle_edges sensor_class_error
 
 SENSOR_CHAIN := h=16 w=16 cin=2 cout=10 k=3 t=2 cls=1
 SENSOR_DEEP := h=24 w=20 cin=2 cout=16 k=5 s=2 t=4 wi=6 wo=3; cout=24 k=3; cout=12 k=1 cls=1
@@ -118,6 +121,11 @@ TB_ARGS_sensor_scan_error_running := +verilator+seed+120 +test=scan_error_runnin
   +stream="words=40 step=4 gap=3" +stream2="words=30 step=4 gap=3"
 TB_ARGS_sensor_class_error := +verilator+seed+124 +test=class_error +seed=124 +window=100 \
   +spec="$(SENSOR_CHAIN)" +stream="words=40 step=4 gap=3" +stream2="words=400 step=4 gap=3"
+# The error on the second count beat, with words of the first beat free to go out before it
+TB_ARGS_sensor_class_read_error := +verilator+seed+128 +test=class_error +seed=128 +window=100 \
+  +count_beat=1 +cls_bp=0 +spec="$(SENSOR_CHAIN)" +stream="words=40 step=4 gap=3" \
+  +stream2="words=400 step=4 gap=3"
+TB_ARGS_sensor_header := +verilator+seed+129 +test=header +seed=129 +spec="$(SENSOR_CHAIN)"
 TB_ARGS_sensor_abort_scan := +verilator+seed+125 +test=abort_scan +seed=125 +window=400 \
   +spec="h=128 w=16 cin=2 cout=4 k=3 t=1 cls=1" +stream="words=150 step=2 gap=1" \
   +stream2="words=150 step=2 gap=1"
@@ -144,7 +152,7 @@ $(SENSOR_MODEL_LIB): $(SENSOR_MODEL_OBJS)
 	rm -f $@
 	ar rcs $@ $^
 
-$(SENSOR_BIN): $(SENSOR_SRCS) $(TB_DIR)/esn_tb_apb.svh $(TB_DIR)/esn_tb_ports.svh $(SENSOR_RTL) $(SENSOR_MODEL_LIB)
+$(SENSOR_BIN): $(SENSOR_SRCS) $(TB_DIR)/esn_tb_apb.svh $(TB_DIR)/esn_tb_ports.svh $(TB_DIR)/esn_tb_header.svh $(SENSOR_RTL) $(SENSOR_MODEL_LIB)
 	@test -f $(SENSOR_RTL_LIST) || { echo "sensor: $(SENSOR_RTL_LIST) is missing, esn_sensor cannot be built"; exit 1; }
 	@mkdir -p $(SENSOR_BUILD)
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(SENSOR_BUILD) -o tb_esn_sensor --top-module tb_esn_sensor \

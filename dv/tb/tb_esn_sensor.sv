@@ -101,6 +101,7 @@ module tb_esn_sensor;
   );
   import "DPI-C" function void esn_sensor_count_fault(
     input int unsigned chain,
+    input int unsigned beat,
     input int unsigned resp
   );
   import "DPI-C" function int unsigned esn_sensor_class_words();
@@ -179,6 +180,7 @@ module tb_esn_sensor;
   );
 
   `include "dv/tb/esn_tb_apb.svh"
+  `include "dv/tb/esn_tb_header.svh"
 
   // Test settings
   string test_kind;
@@ -246,6 +248,7 @@ module tb_esn_sensor;
   int unsigned held_with_sets_full;
 
   int unsigned reset_epoch;
+  int unsigned count_beat;
   semaphore apb_lock = new(1);
 
   // Test end
@@ -1457,7 +1460,8 @@ module tb_esn_sensor;
     check_binner_idle("after the faulty scan");
   endtask
 
-  // SLVERR on the first beat of the class-count read-back of a binner chain
+  // SLVERR on beat +count_beat of the class-count read-back of a binner chain. No class word may
+  // come from that beat or a later one, and the words of earlier beats may have been sent.
   task automatic test_class_read_error();
     int known;
     program_binner();
@@ -1465,7 +1469,7 @@ module tb_esn_sensor;
     run_stream(stream_spec, seed);
     close_inference();
     wait (chain_running);
-    esn_sensor_count_fault(running_chain, RespSlverr);
+    esn_sensor_count_fault(running_chain, count_beat, RespSlverr);
     u_memory.clear_errors();
     stopped_code = ErrAxiRead;
     stopped_layers_expected = int'(esn_sensor_expect_reg(RegLayersDone, known));
@@ -1476,7 +1480,11 @@ module tb_esn_sensor;
     esn_sensor_region_fault(0, 0, 0);
     if (!u_memory.error_seen || u_memory.error_is_write) tb_error("no count read met the fault");
     wait (!stopped_chain_due);
-    $display("[%0d] %0d class words taken before the read error", cycle, class_words.size());
+    $display("[%0d] %0d class words taken before the read error on count beat %0d", cycle, class_words.size(),
+             count_beat);
+    if (class_words.size() > 4 * count_beat)
+      tb_error($sformatf("%0d class words sent, where the error on count beat %0d allows at most %0d",
+                         class_words.size(), count_beat, 4 * count_beat));
     enable_binner_after_flush();
 
     run_stream(second_stream_spec, seed + 1);
@@ -1678,6 +1686,7 @@ module tb_esn_sensor;
     if (!$value$plusargs("results=%d", check_results)) check_results = 1'b1;
     if (!$value$plusargs("probe=%d", probe_windows)) probe_windows = 1'b0;
     if (!$value$plusargs("status_every=%d", status_every)) status_every = 0;
+    if (!$value$plusargs("count_beat=%d", count_beat)) count_beat = 0;
 
     if (esn_sensor_build(chain_spec, seed) != 0) begin
       tb_error($sformatf("scenario build failed for \"%s\"", chain_spec));
@@ -1715,6 +1724,11 @@ module tb_esn_sensor;
       "class_error": test_class_read_error();
       "abort_scan": test_abort_scan();
       "result_race": test_result_race();
+      "header": begin
+        apb_lock.get(1);
+        check_register_header(1'b1);
+        apb_lock.put(1);
+      end
       default:  tb_error($sformatf("unknown test kind %s", test_kind));
     endcase
     if (apb_off_timing != 0)
