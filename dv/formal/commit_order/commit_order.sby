@@ -3,10 +3,11 @@ order
 
 [options]
 mode prove
-timeout 600
+depth 6
+timeout 900
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --top esn_commit_order_formal esn_pkg.sv esn_fifo.sv esn_ram_1r1w.sv esn_sched.sv esn_commit.sv esn_commit_order_formal.sv
