@@ -8,6 +8,7 @@ module esn_accum_lanes
     parameter  int unsigned WeightSets       = 3,
     parameter  int unsigned Streams          = NumStreams,
     parameter  int unsigned Contexts         = NumContexts,
+    parameter  int unsigned Lanes            = NumLanes,
     localparam int unsigned RowWidth         = $clog2(PsumSubBankRows),
     localparam int unsigned WeightIndexWidth = $clog2(WeightSets)
 ) (
@@ -20,15 +21,15 @@ module esn_accum_lanes
     input logic [PsumSubBanks-1:0][RowWidth-1:0] issue_lanes_way_row_i,
     input logic [PsumSubBanks-1:0][Streams-1:0] issue_lanes_way_cols_i,
     input logic [WeightIndexWidth-1:0] issue_lanes_weight_index_i,
-    input lane_mask_t [PsumSubBanks-1:0] lane_read_data_i,
+    input logic [PsumSubBanks-1:0][Lanes-1:0] lane_read_data_i,
     // Weight set read by the adder trees, and its release
     output logic [WeightIndexWidth-1:0] lanes_issue_weight_index_o,
-    input logic [Streams-1:0][NumLanes-1:0][WeightWidth-1:0] issue_lanes_weights_i,
+    input logic [Streams-1:0][Lanes-1:0][WeightWidth-1:0] issue_lanes_weights_i,
     output logic lanes_issue_weight_free_o,
     // Commit reads
     input logic group_accum_commit_valid_i,
     input commit_read_t group_accum_commit_i,
-    output logic [NumLanes-1:0][PsumWidth-1:0] accum_group_commit_psum_o,
+    output logic [Lanes-1:0][PsumWidth-1:0] accum_group_commit_psum_o,
     // Status
     output logic accum_sched_done_valid_o,
     output ctx_slot_t accum_sched_done_slot_o,
@@ -47,7 +48,8 @@ module esn_accum_lanes
   typedef logic [ColCountWidth-1:0] col_count_t;
   typedef logic [WeightIndexWidth-1:0] weight_index_t;
   typedef logic signed [WeightSumWidth-1:0] weight_sum_t;
-  typedef logic [NumLanes-1:0][PsumWidth-1:0] psum_row_t;
+  typedef logic [Lanes-1:0] lane_bits_t;
+  typedef logic [Lanes-1:0][PsumWidth-1:0] psum_row_t;
 
   // Position of the n-th set column, n below MaxBundleCols
   function automatic col_index_t nth_col(logic [Streams-1:0] cols, col_count_t n);
@@ -67,49 +69,49 @@ module esn_accum_lanes
   endfunction
 
   // Stage 1: lane masks arrive, psum reads, column slots
-  accum_bundle_t                                   s1_bundle_q;
-  weight_index_t                                   s1_weight_index_q;
-  logic          [ PsumSubBanks-1:0]               s1_way_valid_q;
-  row_t          [ PsumSubBanks-1:0]               s1_way_row_q;
-  logic          [ PsumSubBanks-1:0][ Streams-1:0] s1_way_cols_q;
-  lane_mask_t    [ PsumSubBanks-1:0]               s1_lanes;
-  lane_mask_t    [ PsumSubBanks-1:0]               psum_read_enable;
-  logic          [MaxBundleCols-1:0]               s1_slot_valid;
-  col_index_t    [MaxBundleCols-1:0]               s1_slot_col;
-  sub_bank_t     [MaxBundleCols-1:0]               s1_slot_way;
-  logic          [              6:0]               s1_adds;
+  accum_bundle_t                                  s1_bundle_q;
+  weight_index_t                                  s1_weight_index_q;
+  logic          [ PsumSubBanks-1:0]              s1_way_valid_q;
+  row_t          [ PsumSubBanks-1:0]              s1_way_row_q;
+  logic          [ PsumSubBanks-1:0][Streams-1:0] s1_way_cols_q;
+  lane_bits_t    [ PsumSubBanks-1:0]              s1_lanes;
+  lane_bits_t    [ PsumSubBanks-1:0]              psum_read_enable;
+  logic          [MaxBundleCols-1:0]              s1_slot_valid;
+  col_index_t    [MaxBundleCols-1:0]              s1_slot_col;
+  sub_bank_t     [MaxBundleCols-1:0]              s1_slot_way;
+  logic          [              6:0]              s1_adds;
 
   // Stage 2 to 6 registers, declared here for the forwarding compares
-  accum_bundle_t                                   s2_bundle_q;
-  weight_index_t                                   s2_weight_index_q;
-  logic          [ PsumSubBanks-1:0]               s2_way_valid_q;
-  row_t          [ PsumSubBanks-1:0]               s2_way_row_q;
-  lane_mask_t    [ PsumSubBanks-1:0]               s2_lanes_q;
-  logic          [MaxBundleCols-1:0]               s2_slot_valid_q;
-  col_index_t    [MaxBundleCols-1:0]               s2_slot_col_q;
-  sub_bank_t     [MaxBundleCols-1:0]               s2_slot_way_q;
-  logic          [              6:0]               s2_adds_q;
+  accum_bundle_t                                  s2_bundle_q;
+  weight_index_t                                  s2_weight_index_q;
+  logic          [ PsumSubBanks-1:0]              s2_way_valid_q;
+  row_t          [ PsumSubBanks-1:0]              s2_way_row_q;
+  lane_bits_t    [ PsumSubBanks-1:0]              s2_lanes_q;
+  logic          [MaxBundleCols-1:0]              s2_slot_valid_q;
+  col_index_t    [MaxBundleCols-1:0]              s2_slot_col_q;
+  sub_bank_t     [MaxBundleCols-1:0]              s2_slot_way_q;
+  logic          [              6:0]              s2_adds_q;
 
-  accum_bundle_t                                   s3_bundle_q;
-  logic          [ PsumSubBanks-1:0]               s3_way_valid_q;
-  row_t          [ PsumSubBanks-1:0]               s3_way_row_q;
-  lane_mask_t    [ PsumSubBanks-1:0]               s3_lanes_q;
-  psum_row_t     [ PsumSubBanks-1:0]               s3_psum_q;
-  weight_sum_t   [ PsumSubBanks-1:0][NumLanes-1:0] s3_sum_q;
+  accum_bundle_t                                  s3_bundle_q;
+  logic          [ PsumSubBanks-1:0]              s3_way_valid_q;
+  row_t          [ PsumSubBanks-1:0]              s3_way_row_q;
+  lane_bits_t    [ PsumSubBanks-1:0]              s3_lanes_q;
+  psum_row_t     [ PsumSubBanks-1:0]              s3_psum_q;
+  weight_sum_t   [ PsumSubBanks-1:0][  Lanes-1:0] s3_sum_q;
 
-  accum_bundle_t                                   s4_bundle_q;
-  logic          [ PsumSubBanks-1:0]               s4_way_valid_q;
-  row_t          [ PsumSubBanks-1:0]               s4_way_row_q;
-  lane_mask_t    [ PsumSubBanks-1:0]               s4_lanes_q;
-  psum_row_t     [ PsumSubBanks-1:0]               s4_psum_q;
+  accum_bundle_t                                  s4_bundle_q;
+  logic          [ PsumSubBanks-1:0]              s4_way_valid_q;
+  row_t          [ PsumSubBanks-1:0]              s4_way_row_q;
+  lane_bits_t    [ PsumSubBanks-1:0]              s4_lanes_q;
+  psum_row_t     [ PsumSubBanks-1:0]              s4_psum_q;
 
-  ctx_slot_t                                       s5_ctx_q;
-  logic          [ PsumSubBanks-1:0]               s5_way_valid_q;
-  row_t          [ PsumSubBanks-1:0]               s5_way_row_q;
-  lane_mask_t    [ PsumSubBanks-1:0]               s5_lanes_q;
-  psum_row_t     [ PsumSubBanks-1:0]               s5_psum_q;
+  ctx_slot_t                                      s5_ctx_q;
+  logic          [ PsumSubBanks-1:0]              s5_way_valid_q;
+  row_t          [ PsumSubBanks-1:0]              s5_way_row_q;
+  lane_bits_t    [ PsumSubBanks-1:0]              s5_lanes_q;
+  psum_row_t     [ PsumSubBanks-1:0]              s5_psum_q;
 
-  psum_row_t     [ PsumSubBanks-1:0]               s6_psum_q;
+  psum_row_t     [ PsumSubBanks-1:0]              s6_psum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,8 +179,8 @@ module esn_accum_lanes
   end
 
   // Stage 2: psums arrive, weight select and adder tree
-  psum_row_t   [PsumSubBanks-1:0]               psum_read_data;
-  weight_sum_t [PsumSubBanks-1:0][NumLanes-1:0] s2_sum;
+  psum_row_t   [PsumSubBanks-1:0]            psum_read_data;
+  weight_sum_t [PsumSubBanks-1:0][Lanes-1:0] s2_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,13 +217,13 @@ module esn_accum_lanes
   assign lanes_issue_weight_index_o = s2_weight_index_q;
 
   always_comb begin
-    logic [MaxBundleCols-1:0][NumLanes-1:0][WeightWidth-1:0] slot_weights;
+    logic [MaxBundleCols-1:0][Lanes-1:0][WeightWidth-1:0] slot_weights;
 
     for (int slot = 0; slot < MaxBundleCols; slot++) begin
       slot_weights[slot] = issue_lanes_weights_i[s2_slot_col_q[slot]];
     end
     for (int way = 0; way < PsumSubBanks; way++) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
         s2_sum[way][lane] = '0;
         for (int slot = 0; slot < MaxBundleCols; slot++) begin
           if (s2_slot_valid_q[slot] && s2_slot_way_q[slot] == sub_bank_t'(way)) begin
@@ -236,11 +238,11 @@ module esn_accum_lanes
   // A stage 1 read misses the writes of the next three cycles, so we choose the youngest of them
   // per lane one stage early and register the choice. The pipeline never stalls, so stages 3 to
   // 5 now are stages 4 to 6 when the choice is used.
-  logic [PsumSubBanks-1:0][NumLanes-1:0][1:0] s2_forward;
+  logic [PsumSubBanks-1:0][Lanes-1:0][1:0] s2_forward;
 
   always_comb begin
     for (int way = 0; way < PsumSubBanks; way++) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
         s2_forward[way][lane] = 2'd0;
         if (s5_way_valid_q[way] && s5_ctx_q == s2_bundle_q.ctx_slot
             && s5_way_row_q[way] == s2_way_row_q[way] && s5_lanes_q[way][lane]) begin
@@ -259,8 +261,8 @@ module esn_accum_lanes
   end
 
   // Stage 3: saturating accumulate
-  logic      [PsumSubBanks-1:0][NumLanes-1:0][1:0] s3_forward_q;
-  psum_row_t [PsumSubBanks-1:0]                    s3_result;
+  logic      [PsumSubBanks-1:0][Lanes-1:0][1:0] s3_forward_q;
+  psum_row_t [PsumSubBanks-1:0]                 s3_result;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,7 +294,7 @@ module esn_accum_lanes
   always_comb begin
     psum_t old_psum;
     for (int way = 0; way < PsumSubBanks; way++) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
         case (s3_forward_q[way][lane])
           2'd1:    old_psum = s4_psum_q[way][lane];
           2'd2:    old_psum = s5_psum_q[way][lane];
@@ -330,7 +332,7 @@ module esn_accum_lanes
     end
   end
 
-  lane_mask_t [PsumSubBanks-1:0] psum_write_enable;
+  lane_bits_t [PsumSubBanks-1:0] psum_write_enable;
 
   for (genvar sub_bank = 0; sub_bank < PsumSubBanks; sub_bank++) begin : gen_psum_write
     assign psum_write_enable[sub_bank] = s4_way_valid_q[sub_bank] ? s4_lanes_q[sub_bank] : '0;
@@ -361,7 +363,8 @@ module esn_accum_lanes
 
   // Psum banks
   esn_psum_bank #(
-      .Contexts(Contexts)
+      .Contexts(Contexts),
+      .Lanes   (Lanes)
   ) u_psum_bank (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),

@@ -5,7 +5,10 @@
 // split and takes an extra cycle.
 module esn_mask_filter
   import esn_pkg::*;
-(
+#(
+    parameter int unsigned MapSize  = MaxMapSize,
+    parameter int unsigned TileRows = MaxTileRows
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         core_all_clear_i,
@@ -28,15 +31,20 @@ module esn_mask_filter
     output pair_tag_t                    filter_accum_tag_o
 );
 
-  localparam int unsigned BitmapRows = NumTileSlots * MaxTileRows;
+  localparam int unsigned BitmapRows = NumTileSlots * TileRows;
   localparam int unsigned BitmapAddrWidth = $clog2(BitmapRows);
+  localparam int unsigned RowAddrWidth = $clog2(TileRows);
   localparam int unsigned ChunkWidth = 16;
-  localparam int unsigned NumChunks = MaxMapSize / ChunkWidth;
+  localparam int unsigned NumChunks = MapSize / ChunkWidth;
   localparam int unsigned ChunkCountWidth = $clog2(ChunkWidth + 1);
 
-  typedef logic [MaxMapSize-1:0] bitmap_t;
+  typedef logic [MapSize-1:0] bitmap_t;
   typedef logic [TileRowWidth-1:0] tile_row_t;
   typedef logic [NumChunks-1:0][ChunkCountWidth-1:0] chunk_counts_t;
+
+  function automatic logic [BitmapAddrWidth-1:0] bitmap_addr(logic slot, tile_row_t row);
+    return {slot, row[RowAddrWidth-1:0]};
+  endfunction
 
   function automatic logic [ChunkCountWidth-1:0] count_ones(logic [ChunkWidth-1:0] bits);
     logic [ChunkCountWidth-1:0] count;
@@ -124,8 +132,8 @@ module esn_mask_filter
   end
 
   // Row presence and base ordinals
-  logic     [NumTileSlots-1:0][MaxTileRows-1:0] row_present_q;
-  ordinal_t [NumTileSlots-1:0][MaxTileRows-1:0] row_base_q;
+  logic     [NumTileSlots-1:0][TileRows-1:0] row_present_q;
+  ordinal_t [NumTileSlots-1:0][TileRows-1:0] row_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,11 +162,11 @@ module esn_mask_filter
   bitmap_t                       bitmap_read_data;
   logic    [BitmapAddrWidth-1:0] bitmap_write_addr;
 
-  assign bitmap_write_addr = {entry_tile_slot_q, entry_row_q};
+  assign bitmap_write_addr = bitmap_addr(entry_tile_slot_q, entry_row_q);
 
   esn_ram_1r1w #(
       .Depth (BitmapRows),
-      .Width (MaxMapSize),
+      .Width (MapSize),
       .Slices(1)
   ) u_bitmap_ram (
       .clk_i  (clk_i),
@@ -232,14 +240,13 @@ module esn_mask_filter
 
   // Hold the read for a cycle when the index build writes the same row, because the RAM
   // does not define read data then.
-  assign s1_collision = s1_read && entry_valid_q
-                     && bitmap_write_addr == {s1_tag_q.tile_slot, s1_read_row};
+  assign bitmap_read_addr = bitmap_addr(s1_tag_q.tile_slot, s1_read_row);
+  assign s1_collision = s1_read && entry_valid_q && bitmap_write_addr == bitmap_read_addr;
 
   assign s1_advance = s1_valid_q && s2_ready && !s1_collision;
   assign filter_im2col_ready_o = !s1_valid_q || (s1_advance && s1_all_issued);
 
   assign bitmap_read = s1_advance && s1_read;
-  assign bitmap_read_addr = {s1_tag_q.tile_slot, s1_read_row};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -6,32 +6,34 @@ module esn_psum_bank
   import esn_pkg::*;
 #(
     parameter int unsigned Contexts = NumContexts,
+    parameter int unsigned Lanes = NumLanes,
     localparam int unsigned RowWidth = $clog2(PsumSubBankRows),
-    localparam int unsigned RowDataWidth = NumLanes * PsumWidth
+    localparam int unsigned RowDataWidth = Lanes * PsumWidth
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  logic                                              clear_i,
     // Accumulate reads, data one cycle later
-    input  lane_mask_t   [PsumSubBanks-1:0]                   accum_read_enable_i,
+    input  logic         [PsumSubBanks-1:0][       Lanes-1:0] accum_read_enable_i,
     input  ctx_slot_t                                         accum_read_ctx_i,
     input  logic         [PsumSubBanks-1:0][    RowWidth-1:0] accum_read_row_i,
     output logic         [PsumSubBanks-1:0][RowDataWidth-1:0] accum_read_data_o,
     // Accumulate writes
-    input  lane_mask_t   [PsumSubBanks-1:0]                   accum_write_enable_i,
+    input  logic         [PsumSubBanks-1:0][       Lanes-1:0] accum_write_enable_i,
     input  ctx_slot_t                                         accum_write_ctx_i,
     input  logic         [PsumSubBanks-1:0][    RowWidth-1:0] accum_write_row_i,
     input  logic         [PsumSubBanks-1:0][RowDataWidth-1:0] accum_write_data_i,
     // Commit reads, data PsumReadLatency cycles later
     input  logic                                              commit_valid_i,
     input  commit_read_t                                      commit_i,
-    output logic         [    NumLanes-1:0][   PsumWidth-1:0] commit_psum_o,
+    output logic         [       Lanes-1:0][   PsumWidth-1:0] commit_psum_o,
     output logic                                              sweep_busy_o
 );
 
   localparam int unsigned SubBankWidth = $clog2(PsumSubBanks);
 
   typedef logic [RowWidth-1:0] row_t;
+  typedef logic [Lanes-1:0] lane_bits_t;
   typedef logic [SubBankWidth-1:0] sub_bank_t;
 
   // Zero sweep
@@ -62,8 +64,11 @@ module esn_psum_bank
   ctx_slot_t  zero_ctx_q;
   sub_bank_t  zero_sub_bank_q;
   row_t       zero_row_q;
-  lane_mask_t zero_lanes_q;
+  lane_bits_t zero_lanes_q;
 
+  lane_bits_t commit_lanes;
+
+  assign commit_lanes    = commit_i.lanes[Lanes-1:0];
   assign commit_sub_bank = commit_i.ordinal[SubBankWidth-1:0];
   assign commit_row      = commit_i.ordinal[OrdinalWidth-1:SubBankWidth];
 
@@ -82,28 +87,28 @@ module esn_psum_bank
       zero_ctx_q      <= commit_i.ctx_slot;
       zero_sub_bank_q <= commit_sub_bank;
       zero_row_q      <= commit_row;
-      zero_lanes_q    <= commit_i.lanes;
+      zero_lanes_q    <= commit_lanes;
     end
   end
 
   // Port steering and RAMs
-  lane_mask_t [Contexts-1:0][PsumSubBanks-1:0]                   ram_read_enable;
+  lane_bits_t [Contexts-1:0][PsumSubBanks-1:0]                   ram_read_enable;
   row_t       [Contexts-1:0][PsumSubBanks-1:0]                   ram_read_row;
   logic       [Contexts-1:0][PsumSubBanks-1:0][RowDataWidth-1:0] ram_read_data;
-  lane_mask_t [Contexts-1:0][PsumSubBanks-1:0]                   ram_write_enable;
+  lane_bits_t [Contexts-1:0][PsumSubBanks-1:0]                   ram_write_enable;
   row_t       [Contexts-1:0][PsumSubBanks-1:0]                   ram_write_row;
   logic       [Contexts-1:0][PsumSubBanks-1:0][RowDataWidth-1:0] ram_write_data;
 
   always_comb begin
-    lane_mask_t accum_enable;
-    lane_mask_t commit_enable;
+    lane_bits_t accum_enable;
+    lane_bits_t commit_enable;
 
     for (int bank = 0; bank < Contexts; bank++) begin
       for (int sub_bank = 0; sub_bank < PsumSubBanks; sub_bank++) begin
         // Read port
         accum_enable = accum_read_ctx_i == ctx_slot_t'(bank) ? accum_read_enable_i[sub_bank] : '0;
         commit_enable = commit_valid_i && commit_i.ctx_slot == ctx_slot_t'(bank)
-                     && commit_sub_bank == sub_bank_t'(sub_bank) ? commit_i.lanes : '0;
+                     && commit_sub_bank == sub_bank_t'(sub_bank) ? commit_lanes : '0;
         if (accum_enable != '0) begin
           ram_read_enable[bank][sub_bank] = accum_enable;
           ram_read_row[bank][sub_bank]    = accum_read_row_i[sub_bank];
@@ -138,7 +143,7 @@ module esn_psum_bank
       esn_ram_1r1w #(
           .Depth (PsumSubBankRows),
           .Width (RowDataWidth),
-          .Slices(NumLanes)
+          .Slices(Lanes)
       ) u_ram (
           .clk_i  (clk_i),
           .re_i   (ram_read_enable[bank][sub_bank]),
@@ -167,11 +172,11 @@ module esn_psum_bank
   end
 
   // Commit data, lanes that were not read forced to zero
-  logic [NumLanes-1:0][PsumWidth-1:0] commit_psum_q;
+  logic [Lanes-1:0][PsumWidth-1:0] commit_psum_q;
 
   always_ff @(posedge clk_i) begin
     if (zero_valid_q) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
         commit_psum_q[lane] <= zero_lanes_q[lane]
             ? ram_read_data[zero_ctx_q][zero_sub_bank_q][lane*PsumWidth+:PsumWidth] : '0;
       end
