@@ -21,6 +21,7 @@ def sby_tasks(path):
     section = None
     tasks = []
     options = []
+    engines = []
     for line in path.read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("#"):
@@ -33,6 +34,8 @@ def sby_tasks(path):
             tasks.append(line.split()[0])
         elif section == "options":
             options.append(line)
+        elif section == "engines":
+            engines.append(line)
     if not tasks:
         tasks = [""]
 
@@ -49,6 +52,7 @@ def sby_tasks(path):
             settings[key] = value
         if "timeout" not in settings:
             raise SystemExit(f"formal: {path} task '{task}' has no timeout")
+        settings["engine"] = " / ".join(engines)
         result.append((task, settings))
     return result
 
@@ -76,18 +80,32 @@ def run_task(sby, task, settings, build):
         status = "TIMEOUT"
     mode = settings.get("mode", "bmc")
     if status == "PASS" and mode == "prove":
-        verdict = "proved"
+        if settings["engine"].startswith("smtbmc"):
+            verdict = f"proved by k-induction at depth {settings.get('depth', '20')}"
+        else:
+            verdict = f"proved ({settings['engine']})"
         passed = True
     elif status == "PASS" and mode == "bmc":
         verdict = f"bounded to depth {settings.get('depth', '20')}, not proved"
-        passed = True
+        passed = False
     elif status == "PASS" and mode == "cover":
-        verdict = "covered"
+        verdict = f"every cover reached within depth {settings.get('depth', '20')}"
         passed = True
     else:
-        verdict = {"FAIL": "failed (counterexample in the task's engine directory)",
+        failed = ("a cover was not reached" if mode == "cover"
+                  else "failed (counterexample in the task's engine directory)")
+        undecided = (f"undecided (the induction step fails at depth {settings.get('depth', '20')})"
+                     if mode == "prove" and settings["engine"].startswith("smtbmc")
+                     else "undecided")
+        verdict = {"FAIL": failed,
                    "TIMEOUT": f"did not finish in {settings['timeout']} s",
-                   "UNKNOWN": "undecided"}.get(status, f"error ({status}), see {log}")
+                   "UNKNOWN": undecided}.get(status, f"error ({status}), see {log}")
+        # A k-induction run that stops early may still have finished its base case, which is a
+        # bounded result and is printed as one
+        base = workdir / "engine_0" / "logfile_basecase.txt"
+        if (status in ("TIMEOUT", "UNKNOWN") and mode == "prove" and base.exists()
+                and "Status: passed" in base.read_text()):
+            verdict += f"; no counterexample within depth {settings.get('depth', '20')}, not proved"
         passed = False
     return name, passed, verdict, seconds
 

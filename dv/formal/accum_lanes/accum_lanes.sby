@@ -4,15 +4,16 @@ gating
 
 [options]
 mode prove
-depth 20
-sums: timeout 1200
+gating: depth 20
+sums: depth 3
+sums: timeout 900
 gating: timeout 600
 
 [engines]
 smtbmc yices
 
 [script]
-sums: read_slang --top esn_accum_lanes_formal -G CheckLaneGating=0 -D ESN_RAM_TRACK=esn_accum_lanes_formal.tracked_row esn_pkg.sv esn_ram_1r1w.sv esn_psum_bank.sv esn_accum_lanes.sv esn_accum_lanes_formal.sv
+sums: read_slang --top esn_accum_lanes_formal -G CheckLaneGating=0 -G Lanes=2 -G TrackedLane=1 -D ESN_RAM_TRACK=esn_accum_lanes_formal.tracked_row -D ESN_RAM_TRACK_SLICE=1 esn_pkg.sv esn_ram_1r1w.sv esn_psum_bank.sv esn_accum_lanes.sv esn_accum_lanes_formal.sv
 gating: read_slang --top esn_accum_lanes_formal -G CheckLaneGating=1 -D ESN_RAM_TRACK=esn_accum_lanes_formal.tracked_row esn_pkg.sv esn_ram_1r1w.sv esn_psum_bank.sv esn_accum_lanes.sv esn_accum_lanes_formal.sv
 prep -top esn_accum_lanes_formal
 

@@ -4,6 +4,7 @@ module esn_accum_lanes_formal
 #(
     parameter int unsigned Streams = 4,
     parameter int unsigned Contexts = 2,
+    parameter int unsigned Lanes = NumLanes,
     parameter int unsigned TrackedLane = 5,
     parameter bit CheckLaneGating = 1'b0,
     parameter int unsigned MaxWriteAge = 5
@@ -20,11 +21,11 @@ module esn_accum_lanes_formal
     input logic      [PsumSubBanks-1:0][$clog2(PsumSubBankRows)-1:0]       way_row_i,
     input logic      [PsumSubBanks-1:0][                  Streams-1:0]     way_cols_i,
     input logic      [             1:0]                                    weight_index_i,
-    input lane_mask_t [PsumSubBanks-1:0]                                   lane_mask_i,
+    input logic      [PsumSubBanks-1:0][                    Lanes-1:0]     lane_mask_i,
     // Weight sets as loaded, and the lanes the proof does not follow
     input logic      [             3:0][                  Streams-1:0][7:0] weight_load_i,
-    input logic      [     Streams-1:0][                 NumLanes-1:0][7:0] weight_other_i,
-    input lane_mask_t                                                      tracked_mask_load_i,
+    input logic      [     Streams-1:0][                    Lanes-1:0][7:0] weight_other_i,
+    input logic      [       Lanes-1:0]                                    tracked_mask_load_i,
     input logic      [    Contexts-1:0]                                    realloc_i,
     // Commit reads
     input logic                                                            commit_valid_i,
@@ -78,8 +79,8 @@ module esn_accum_lanes_formal
   logic [WeightSets-1:0] unused_sets;
   logic [$clog2(WeightSets)-1:0] lanes_weight_index;
   logic lanes_weight_free;
-  logic [Streams-1:0][NumLanes-1:0][WeightWidth-1:0] lanes_weights;
-  logic [NumLanes-1:0][PsumWidth-1:0] commit_psum;
+  logic [Streams-1:0][Lanes-1:0][WeightWidth-1:0] lanes_weights;
+  logic [Lanes-1:0][PsumWidth-1:0] commit_psum;
   logic done_valid;
   ctx_slot_t done_slot;
   logic sweep_busy;
@@ -96,7 +97,8 @@ module esn_accum_lanes_formal
   esn_accum_lanes #(
       .WeightSets(WeightSets),
       .Streams   (Streams),
-      .Contexts  (Contexts)
+      .Contexts  (Contexts),
+      .Lanes     (Lanes)
   ) u_lanes (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n_q),
@@ -169,7 +171,7 @@ module esn_accum_lanes_formal
 
   always_comb begin
     for (int col = 0; col < Streams; col++) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
         lanes_weights[col][lane] = lane == TrackedLane ?
             weight_set_q[lanes_weight_index][col] : weight_other_i[col][lane];
       end
@@ -232,7 +234,7 @@ module esn_accum_lanes_formal
 
   // Lane masks of the tracked word: one mask per allocation of the tracked context, given with
   // every bundle that reaches the word and with its commit read
-  lane_mask_t tracked_mask_q;
+  logic [Lanes-1:0] tracked_mask_q;
   logic tracked_hit;
   logic tracked_hit_q;
   logic tracked_commit;
@@ -254,11 +256,13 @@ module esn_accum_lanes_formal
 
   always_comb begin
     if (tracked_hit_q) assume (lane_mask_i[tracked_way] == tracked_mask_q);
-    if (tracked_commit) assume (commit_i.lanes == tracked_mask_q && !tracked_committed_q);
+    if (tracked_commit) assume (commit_i.lanes[Lanes-1:0] == tracked_mask_q && !tracked_committed_q);
   end
 
   // Hits on the tracked lane still to be written, oldest first
   sum_t [QueueDepth-1:0] pending_sum_q;
+  psum_t [QueueDepth-1:0] pending_value_q;
+  psum_t newest_value;
   logic [QueueDepth-1:0][AgeWidth-1:0] pending_age_q;
   logic [$clog2(QueueDepth+1)-1:0] pending_count_q;
   sum_t hit_sum;
@@ -286,6 +290,14 @@ module esn_accum_lanes_formal
   assign write_value =
       u_lanes.u_psum_bank.accum_write_data_i[tracked_way][TrackedLane*PsumWidth+:PsumWidth];
 
+  // Value the tracked word will hold once every pending hit is written
+  always_comb begin
+    newest_value = reference_q;
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      if (entry + 1 == int'(pending_count_q)) newest_value = pending_value_q[entry];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_n_q || clear_i) begin
       pending_count_q <= '0;
@@ -295,6 +307,7 @@ module esn_accum_lanes_formal
         if (tracked_write) begin
           if (entry + 1 < QueueDepth) begin
             pending_sum_q[entry] <= pending_sum_q[entry+1];
+            pending_value_q[entry] <= pending_value_q[entry+1];
             pending_age_q[entry] <= pending_age_q[entry+1] + AgeWidth'(1);
           end
         end else begin
@@ -303,6 +316,8 @@ module esn_accum_lanes_formal
       end
       if (hit_push) begin
         pending_sum_q[pending_count_q-($bits(pending_count_q))'(tracked_write)] <= hit_sum;
+        pending_value_q[pending_count_q-($bits(pending_count_q))'(tracked_write)] <=
+            clamp_add(newest_value, hit_sum);
         pending_age_q[pending_count_q-($bits(pending_count_q))'(tracked_write)] <= '0;
       end
       pending_count_q <= pending_count_q - ($bits(pending_count_q))'(tracked_write)
@@ -367,6 +382,168 @@ module esn_accum_lanes_formal
               assert (stored == '0);
             end
           end
+        end
+      end
+    end
+
+    // Helpers for the induction on the pipeline: a pending hit of age a sits in stage a + 1, and
+    // every stage that holds a tracked hit has it pending. A stage's ways come with its bundle,
+    // and a stage's bundle has been seen by the scheduler model.
+    logic [4:1] stage_hit;
+    logic [4:1] stage_pending;
+
+    always_comb begin
+      stage_hit[1] = tracked_hit_q && tracked_mask_q[TrackedLane];
+      stage_hit[2] = u_lanes.s2_way_valid_q[tracked_way]
+          && u_lanes.s2_bundle_q.ctx_slot == tracked_ctx
+          && u_lanes.s2_way_row_q[tracked_way] == tracked_row
+          && u_lanes.s2_lanes_q[tracked_way][TrackedLane];
+      stage_hit[3] = u_lanes.s3_way_valid_q[tracked_way]
+          && u_lanes.s3_bundle_q.ctx_slot == tracked_ctx
+          && u_lanes.s3_way_row_q[tracked_way] == tracked_row
+          && u_lanes.s3_lanes_q[tracked_way][TrackedLane];
+      stage_hit[4] = tracked_write;
+      stage_pending = '0;
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        if (entry < int'(pending_count_q)) begin
+          for (int stage = 1; stage <= 4; stage++) begin
+            if (pending_age_q[entry] == AgeWidth'(stage - 1)) stage_pending[stage] = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n_q && !clear_i) begin
+        assert (pending_count_q <= ($bits(pending_count_q))'(4));
+        if (pending_count_q != '0) assert (pending_age_q[0] <= AgeWidth'(3));
+        assert (stage_pending == stage_hit);
+        assert (tracked_hit_q == (u_lanes.s1_way_valid_q[tracked_way]
+                                  && u_lanes.s1_bundle_q.ctx_slot == tracked_ctx
+                                  && u_lanes.s1_way_row_q[tracked_way] == tracked_row));
+        if (u_lanes.s1_way_valid_q != '0) assert (u_lanes.s1_bundle_q.valid);
+        if (u_lanes.s2_way_valid_q != '0) assert (u_lanes.s2_bundle_q.valid);
+        if (u_lanes.s3_way_valid_q != '0) assert (u_lanes.s3_bundle_q.valid);
+        if (u_lanes.s4_way_valid_q != '0) assert (u_lanes.s4_bundle_q.valid);
+        if (u_lanes.s1_bundle_q.valid) assert (32'(u_lanes.s1_bundle_q.ctx_slot) < Contexts);
+        if (u_lanes.s2_bundle_q.valid) assert (32'(u_lanes.s2_bundle_q.ctx_slot) < Contexts);
+        if (u_lanes.s3_bundle_q.valid) assert (32'(u_lanes.s3_bundle_q.ctx_slot) < Contexts);
+        if (u_lanes.s4_bundle_q.valid) assert (32'(u_lanes.s4_bundle_q.ctx_slot) < Contexts);
+        if (u_lanes.done_q) assert (32'(u_lanes.done_slot_q) < Contexts);
+        if (u_lanes.s1_bundle_q.valid) assert (bundle_recent_q[u_lanes.s1_bundle_q.ctx_slot][0]);
+        if (u_lanes.s2_bundle_q.valid) assert (bundle_recent_q[u_lanes.s2_bundle_q.ctx_slot][1]);
+        if (u_lanes.s3_bundle_q.valid) assert (bundle_recent_q[u_lanes.s3_bundle_q.ctx_slot][2]);
+        if (u_lanes.s4_bundle_q.valid) assert (bundle_recent_q[u_lanes.s4_bundle_q.ctx_slot][3]);
+        if (u_lanes.s2_way_valid_q[tracked_way] && u_lanes.s2_bundle_q.ctx_slot == tracked_ctx
+            && u_lanes.s2_way_row_q[tracked_way] == tracked_row) begin
+          assert (u_lanes.s2_lanes_q[tracked_way] == tracked_mask_q);
+        end
+        if (u_lanes.s3_way_valid_q[tracked_way] && u_lanes.s3_bundle_q.ctx_slot == tracked_ctx
+            && u_lanes.s3_way_row_q[tracked_way] == tracked_row) begin
+          assert (u_lanes.s3_lanes_q[tracked_way] == tracked_mask_q);
+        end
+      end
+    end
+
+    // Helpers for the induction on the values in flight: each pending hit knows the value it
+    // will write, stage 3 computes it, stage 2 holds the sum and selects the value written
+    // before it, and stage 1 holds the columns and a weight set that stays put until stage 2
+    logic [4:1][2:0] stage_entry;
+    psum_t stage2_old;
+    sum_t stage1_sum;
+
+    always_comb begin
+      stage_entry = '0;
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        for (int stage = 1; stage <= 4; stage++) begin
+          if (entry < int'(pending_count_q) && pending_age_q[entry] == AgeWidth'(stage - 1)) begin
+            stage_entry[stage] = 3'(entry);
+          end
+        end
+      end
+      unique case (u_lanes.s2_forward[tracked_way][TrackedLane])
+        2'd1: stage2_old = u_lanes.s3_result[tracked_way][TrackedLane];
+        2'd2: stage2_old = u_lanes.s4_psum_q[tracked_way][TrackedLane];
+        2'd3: stage2_old = u_lanes.s5_psum_q[tracked_way][TrackedLane];
+        default: stage2_old = u_lanes.psum_read_data[tracked_way][TrackedLane];
+      endcase
+      stage1_sum = '0;
+      for (int col = 0; col < Streams; col++) begin
+        if (u_lanes.s1_way_cols_q[tracked_way][col]) begin
+          stage1_sum += sum_t'($signed(weight_set_q[u_lanes.s1_weight_index_q][col]));
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n_q && !clear_i) begin
+        for (int entry = 0; entry < QueueDepth; entry++) begin
+          if (entry < int'(pending_count_q)) begin
+            assert (pending_value_q[entry] == clamp_add(
+                entry == 0 ? reference_q : pending_value_q[entry-1], pending_sum_q[entry]));
+          end
+        end
+        if (stage_hit[3]) begin
+          assert (u_lanes.s3_sum_q[tracked_way][TrackedLane] == pending_sum_q[stage_entry[3]]);
+          assert (u_lanes.s3_result[tracked_way][TrackedLane] == pending_value_q[stage_entry[3]]);
+        end
+        if (stage_hit[2]) begin
+          assert (u_lanes.s2_sum[tracked_way][TrackedLane] == pending_sum_q[stage_entry[2]]);
+          assert (stage2_old == (stage_entry[2] == '0 ? reference_q
+                                 : pending_value_q[stage_entry[2]-3'd1]));
+        end
+        if (stage_hit[1]) assert (stage1_sum == pending_sum_q[stage_entry[1]]);
+        if (u_lanes.s1_bundle_q.valid) begin
+          assert (32'(u_lanes.s1_weight_index_q) < WeightSets);
+          assert (set_held_q[u_lanes.s1_weight_index_q]);
+          if (set_closing_q[u_lanes.s1_weight_index_q]) assert (u_lanes.s1_bundle_q.pair_end);
+        end
+        if (u_lanes.s2_bundle_q.valid) begin
+          assert (32'(u_lanes.s2_weight_index_q) < WeightSets);
+          assert (set_held_q[u_lanes.s2_weight_index_q]);
+          if (set_closing_q[u_lanes.s2_weight_index_q]) begin
+            assert (u_lanes.s2_bundle_q.pair_end
+                    || (u_lanes.s1_bundle_q.valid && u_lanes.s1_bundle_q.pair_end
+                        && u_lanes.s1_weight_index_q == u_lanes.s2_weight_index_q));
+          end
+          if (u_lanes.s1_bundle_q.valid && u_lanes.s2_bundle_q.pair_end) begin
+            assert (u_lanes.s1_weight_index_q != u_lanes.s2_weight_index_q);
+          end
+        end
+      end
+    end
+
+    // Helpers for the induction on the context phases: a context's end bundle is in the pipeline
+    // or its done is pending exactly while the scheduler model waits for it, no bundle of the
+    // context is younger than that end bundle, and a committed context has nothing in flight
+    accum_bundle_t [4:1] stage_bundle;
+
+    always_comb begin
+      stage_bundle[1] = u_lanes.s1_bundle_q;
+      stage_bundle[2] = u_lanes.s2_bundle_q;
+      stage_bundle[3] = u_lanes.s3_bundle_q;
+      stage_bundle[4] = u_lanes.s4_bundle_q;
+    end
+
+    always_comb begin
+      if (rst_n_q && !clear_i) begin
+        for (int ctx = 0; ctx < Contexts; ctx++) begin
+          logic [2:0] ends;
+          logic end_seen;
+          ends = 3'(u_lanes.done_q && 32'(u_lanes.done_slot_q) == ctx);
+          end_seen = ends != '0;
+          for (int stage = 4; stage >= 1; stage--) begin
+            if (stage_bundle[stage].valid && 32'(stage_bundle[stage].ctx_slot) == ctx) begin
+              assert (phase_q[ctx] != CtxCommit);
+              if (phase_q[ctx] == CtxWaitDone) assert (!end_seen);
+              if (stage_bundle[stage].pair_end && stage_bundle[stage].ctx_end) begin
+                ends += 3'd1;
+                end_seen = 1'b1;
+              end
+            end
+          end
+          assert (ends == (phase_q[ctx] == CtxWaitDone ? 3'd1 : 3'd0));
+          assert (phase_q[ctx] != 2'd3);
         end
       end
     end

@@ -1,16 +1,20 @@
 [tasks]
 order
+cover
 
 [options]
-mode prove
-depth 6
+order: mode prove
+order: depth 6
+cover: mode cover
+cover: depth 24
 timeout 900
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --top esn_commit_order_formal esn_pkg.sv esn_fifo.sv esn_ram_1r1w.sv esn_sched.sv esn_commit.sv esn_commit_order_formal.sv
+order: read_slang --top esn_commit_order_formal esn_pkg.sv esn_fifo.sv esn_ram_1r1w.sv esn_sched.sv esn_commit.sv esn_commit_order_formal.sv
+cover: read_slang --top esn_commit_order_formal -D ESN_COVER esn_pkg.sv esn_fifo.sv esn_ram_1r1w.sv esn_sched.sv esn_commit.sv esn_commit_order_formal.sv
 prep -top esn_commit_order_formal
 
 [files]

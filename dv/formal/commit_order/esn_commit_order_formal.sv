@@ -166,6 +166,14 @@ module esn_commit_order_formal
     end
   end
 
+`ifdef ESN_COVER
+  // Reachability: a context of two rows ends while the next one waits behind it
+  always_comb begin
+    cover (rst_n_q && !clear_i && expect_pop && expect_count_q == 2'd2 && beat_row_valid
+           && beat_row.ordinal == ordinal_t'(1));
+  end
+`endif
+
   // Induction helpers, written for two contexts. They tie the expected queue to the
   // scheduler's slot table and the commit unit's walk.
   localparam logic [1:0] StateIdle = 2'd0;

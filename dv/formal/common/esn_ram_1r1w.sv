@@ -28,22 +28,47 @@ module esn_ram_1r1w #(
   assign track_addr = track_addr_q;
 `endif
 
+  // A harness that follows one slice names it in ESN_RAM_TRACK_SLICE. The other slices keep no
+  // word and read free data, which covers every value the RAM could return.
+  function automatic logic slice_kept(int unsigned slice);
+`ifdef ESN_RAM_TRACK_SLICE
+    return slice == `ESN_RAM_TRACK_SLICE;
+`else
+    return 1'b1;
+`endif
+  endfunction
+
   // Left undriven on purpose: the proof flow makes it a free input in every cycle
   logic [Width-1:0] other_data;
 
-  // Starts arbitrary, like the RAM
+  // Tracked word, which starts arbitrary like the RAM; zero in slices that are not kept
   logic [Width-1:0] word_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int slice = 0; slice < Slices; slice++) begin
-      if (we_i[slice] && waddr_i == track_addr) begin
-        word_q[slice*SliceWidth+:SliceWidth] <= wdata_i[slice*SliceWidth+:SliceWidth];
+  for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
+    logic [SliceWidth-1:0] read_q;
+
+    if (slice_kept(slice)) begin : gen_kept
+      logic [SliceWidth-1:0] data_q;
+
+      always_ff @(posedge clk_i) begin
+        if (we_i[slice] && waddr_i == track_addr) begin
+          data_q <= wdata_i[slice*SliceWidth+:SliceWidth];
+        end
+        if (re_i[slice]) begin
+          read_q <= raddr_i == track_addr ? data_q : other_data[slice*SliceWidth+:SliceWidth];
+        end
       end
-      if (re_i[slice]) begin
-        rdata_o[slice*SliceWidth+:SliceWidth] <= raddr_i == track_addr ?
-            word_q[slice*SliceWidth+:SliceWidth] : other_data[slice*SliceWidth+:SliceWidth];
+
+      assign word_q[slice*SliceWidth+:SliceWidth] = data_q;
+    end else begin : gen_free
+      always_ff @(posedge clk_i) begin
+        if (re_i[slice]) read_q <= other_data[slice*SliceWidth+:SliceWidth];
       end
+
+      assign word_q[slice*SliceWidth+:SliceWidth] = '0;
     end
+
+    assign rdata_o[slice*SliceWidth+:SliceWidth] = read_q;
   end
 
 endmodule

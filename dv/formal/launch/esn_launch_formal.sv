@@ -38,20 +38,27 @@ module esn_launch_formal
   logic rst_n_q = 1'b0;
   always_ff @(posedge clk_i) rst_n_q <= 1'b1;
 
-  stream_entry_t [Streams-1:0] push_entry;
+  // Entries are stored with the small position only, so the upper position bits of every
+  // stored entry are zero by construction rather than by an invariant the solver must find
+  typedef struct packed {
+    logic end_of_pair;
+    logic [PosBits-1:0] pos;
+  } small_entry_t;
+
+  small_entry_t [Streams-1:0] push_small;
 
   always_comb begin
     for (int s = 0; s < Streams; s++) begin
-      push_entry[s].end_of_pair = push_end_i[s];
-      push_entry[s].pos = stream_pos_t'(push_pos_i[s]);
+      push_small[s].end_of_pair = push_end_i[s];
+      push_small[s].pos = push_pos_i[s];
     end
   end
 
   // Decoder FIFOs
-  stream_entry_t [Streams-1:0][Depth-1:0] fifo_q;
+  small_entry_t [Streams-1:0][Depth-1:0] fifo_q;
   logic [Streams-1:0][CountWidth-1:0] count_q;
   logic [Streams-1:0] last_live_q;
-  stream_pos_t [Streams-1:0] last_pos_q;
+  logic [Streams-1:0][PosBits-1:0] last_pos_q;
   stream_entry_t [Streams-1:0][Heads-1:0] head;
   logic [Streams-1:0][Heads-1:0] head_valid;
   logic [Streams-1:0][1:0] pop;
@@ -59,7 +66,8 @@ module esn_launch_formal
   always_comb begin
     for (int s = 0; s < Streams; s++) begin
       for (int i = 0; i < Heads; i++) begin
-        head[s][i] = fifo_q[s][i];
+        head[s][i].end_of_pair = fifo_q[s][i].end_of_pair;
+        head[s][i].pos = stream_pos_t'(fifo_q[s][i].pos);
         head_valid[s][i] = count_q[s] > CountWidth'(i);
       end
     end
@@ -77,9 +85,9 @@ module esn_launch_formal
           if (n + int'(pop[s]) < Depth) fifo_q[s][n] <= fifo_q[s][n+int'(pop[s])];
         end
         if (push_valid_i[s]) begin
-          fifo_q[s][kept] <= push_entry[s];
-          last_live_q[s]  <= !push_entry[s].end_of_pair;
-          last_pos_q[s]   <= push_entry[s].pos;
+          fifo_q[s][kept] <= push_small[s];
+          last_live_q[s]  <= !push_end_i[s];
+          last_pos_q[s]   <= push_pos_i[s];
         end
         count_q[s] <= kept + CountWidth'(push_valid_i[s]);
       end
@@ -91,8 +99,30 @@ module esn_launch_formal
     for (int s = 0; s < Streams; s++) begin
       if (push_valid_i[s]) begin
         assume (count_q[s] - CountWidth'(pop[s]) < CountWidth'(Depth));
-        if (last_live_q[s] && !push_entry[s].end_of_pair) begin
-          assume (push_entry[s].pos > last_pos_q[s]);
+        if (last_live_q[s] && !push_end_i[s]) begin
+          assume (push_pos_i[s] > last_pos_q[s]);
+        end
+      end
+    end
+  end
+
+  // Induction helpers: no FIFO holds more than its depth, live entries of a pair ascend, and the
+  // last push is the youngest entry
+  always_comb begin
+    if (rst_n_q) begin
+      for (int s = 0; s < Streams; s++) begin
+        assert (count_q[s] <= CountWidth'(Depth));
+        for (int n = 0; n + 1 < Depth; n++) begin
+          if (CountWidth'(n + 1) < count_q[s] && !fifo_q[s][n].end_of_pair
+              && !fifo_q[s][n+1].end_of_pair) begin
+            assert (fifo_q[s][n].pos < fifo_q[s][n+1].pos);
+          end
+        end
+        for (int n = 0; n < Depth; n++) begin
+          if (count_q[s] == CountWidth'(n + 1)) begin
+            assert (last_live_q[s] == !fifo_q[s][n].end_of_pair);
+            if (last_live_q[s]) assert (last_pos_q[s] == fifo_q[s][n].pos);
+          end
         end
       end
     end
@@ -116,6 +146,7 @@ module esn_launch_formal
 
   always_comb begin
     if (tag_push_i) assume (tag_count_q - 2'(tag_pop) < 2'(TagDepth));
+    if (rst_n_q) assert (tag_count_q <= 2'(TagDepth));
   end
 
   // Design
@@ -199,7 +230,8 @@ module esn_launch_formal
     item_count_t ends_left_q;
     item_count_t item_index_q;
     item_count_t item_ends_q;
-    stream_pos_t item_pos_q;
+    logic [PosBits-1:0] item_pos_q;
+    stream_pos_t item_pos;
     logic accepted;
     logic item_push;
 
@@ -207,6 +239,7 @@ module esn_launch_formal
     always_comb assume (32'(track_stream_q) < Streams);
 
     assign accepted = out_valid && ready_i;
+    assign item_pos = stream_pos_t'(item_pos_q);
     assign item_push = push_valid_i[track_stream_q] && !push_end_i[track_stream_q];
 
     always_ff @(posedge clk_i) begin
@@ -237,7 +270,7 @@ module esn_launch_formal
           armed_q <= 1'b0;
           item_index_q <= pushed_q;
           item_ends_q <= ends_pushed_q;
-          item_pos_q <= push_entry[track_stream_q].pos;
+          item_pos_q <= push_pos_i[track_stream_q];
         end
         if (tracking_q && accepted) begin
           item_count_t index;
@@ -271,15 +304,80 @@ module esn_launch_formal
             end
             if (event_valid[k] && event_cols[k][track_stream_q]
                 && item_index_q == left_q + earlier) begin
-              assert (event_pos[k] == item_pos_q);
+              assert (event_pos[k] == item_pos);
               assert (ends_left_q == item_ends_q);
-              column = expected_col(item_pos_q, out_tag.kernel_col, pad_q, stride2_q, out_width_q);
+              column = expected_col(item_pos, out_tag.kernel_col, pad_q, stride2_q, out_width_q);
               assert (col_valid[k] == (column != '1));
               if (col_valid[k]) begin
                 assert (col_event[k].col == column[CoordWidth-1:0]);
-                assert (col_event[k].row == item_pos_q.row);
+                assert (col_event[k].row == item_pos.row);
                 assert (col_event[k].cols[track_stream_q]);
               end
+            end
+          end
+        end
+      end
+    end
+
+`ifdef ESN_COVER
+    // Reachability: the tracked item leaves third in a beat that closes its pair
+    always_comb begin
+      cover (rst_n_q && !clear_i && tracking_q && accepted && pair_end && event_valid[2]
+             && event_cols[2][track_stream_q] && item_index_q == left_q + item_count_t'(
+             event_cols[0][track_stream_q]) + item_count_t'(event_cols[1][track_stream_q]));
+    end
+`endif
+
+    // Induction helpers: the counters agree with the entries held in the tracked stream's FIFO
+    // and the output register, and the tracked item sits in one of them at the place its index
+    // and its pair count give
+    item_count_t out_items;
+    item_count_t out_ends;
+    item_count_t fifo_items;
+    item_count_t fifo_ends;
+
+    always_comb begin
+      out_items = '0;
+      for (int k = 0; k < Heads; k++) begin
+        out_items += item_count_t'(out_valid && event_valid[k] && event_cols[k][track_stream_q]);
+      end
+      out_ends = item_count_t'(out_valid && pair_end);
+      fifo_items = '0;
+      fifo_ends = '0;
+      for (int n = 0; n < Depth; n++) begin
+        if (CountWidth'(n) < count_q[track_stream_q]) begin
+          if (fifo_q[track_stream_q][n].end_of_pair) fifo_ends += item_count_t'(1);
+          else fifo_items += item_count_t'(1);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n_q && !clear_i) begin
+        assert (pushed_q == left_q + out_items + fifo_items);
+        assert (ends_pushed_q == ends_left_q + out_ends + fifo_ends);
+        if (tracking_q) begin
+          item_count_t ahead;
+          item_count_t ends_ahead;
+          item_count_t seen_items;
+          item_count_t seen_ends;
+          ahead = item_index_q - left_q;
+          ends_ahead = item_ends_q - ends_left_q;
+          if (ahead < out_items) begin
+            assert (ends_ahead == '0);
+          end else begin
+            assert (ahead - out_items < fifo_items);
+            seen_items = '0;
+            seen_ends = out_ends;
+            for (int n = 0; n < Depth; n++) begin
+              if (CountWidth'(n) < count_q[track_stream_q]
+                  && !fifo_q[track_stream_q][n].end_of_pair
+                  && seen_items == ahead - out_items) begin
+                assert (fifo_q[track_stream_q][n].pos == item_pos_q);
+                assert (seen_ends == ends_ahead);
+              end
+              if (fifo_q[track_stream_q][n].end_of_pair) seen_ends += item_count_t'(1);
+              else seen_items += item_count_t'(1);
             end
           end
         end

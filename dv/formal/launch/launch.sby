@@ -1,17 +1,24 @@
 [tasks]
 item
 handshake
+cover
 
 [options]
-mode prove
+item: mode prove
+item: depth 8
+handshake: mode prove
+handshake: depth 8
+cover: mode cover
+cover: depth 12
 timeout 600
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 item: read_slang --top esn_launch_formal -G CheckItem=1 esn_pkg.sv esn_launch.sv esn_im2col.sv esn_launch_formal.sv
 handshake: read_slang --top esn_launch_formal -G CheckItem=0 esn_pkg.sv esn_launch.sv esn_im2col.sv esn_launch_formal.sv
+cover: read_slang --top esn_launch_formal -G CheckItem=1 -D ESN_COVER esn_pkg.sv esn_launch.sv esn_im2col.sv esn_launch_formal.sv
 prep -top esn_launch_formal
 
 [files]

@@ -1,15 +1,20 @@
 [tasks]
 hits
+cover
 
 [options]
-mode prove
-timeout 600
+hits: mode prove
+hits: depth 4
+cover: mode cover
+cover: depth 16
+timeout 900
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang --top esn_mask_filter_formal -D ESN_RAM_TRACK=esn_mask_filter_formal.tracked_addr esn_pkg.sv esn_ram_1r1w.sv esn_mask_filter.sv esn_mask_filter_formal.sv
+hits: read_slang --top esn_mask_filter_formal -D ESN_RAM_TRACK=esn_mask_filter_formal.tracked_addr esn_pkg.sv esn_ram_1r1w.sv esn_mask_filter.sv esn_mask_filter_formal.sv
+cover: read_slang --top esn_mask_filter_formal -D ESN_RAM_TRACK=esn_mask_filter_formal.tracked_addr -D ESN_COVER esn_pkg.sv esn_ram_1r1w.sv esn_mask_filter.sv esn_mask_filter_formal.sv
 prep -top esn_mask_filter_formal
 
 [files]
