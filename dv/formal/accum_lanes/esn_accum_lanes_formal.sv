@@ -335,10 +335,11 @@ module esn_accum_lanes_formal
   always_ff @(posedge clk_i) begin
     if (!rst_n_q || clear_i) begin
       commit_wait_q <= '0;
+      commit_tracked_q <= '0;
     end else begin
       commit_wait_q <= {commit_wait_q[0], commit_valid_i};
+      commit_tracked_q <= {commit_tracked_q[0], tracked_commit};
     end
-    commit_tracked_q <= {commit_tracked_q[0], tracked_commit};
     commit_expect_q <= {commit_expect_q[0], tracked_mask_q[TrackedLane] ? reference_q : '0};
   end
 
@@ -377,12 +378,26 @@ module esn_accum_lanes_formal
         always_comb begin
           if (rst_n_q && !clear_i && ctx_slot_t'(ctx) == tracked_ctx
               && sub_bank_t'(way) == tracked_way) begin
-            if (!sweep_busy && !commit_tracked_q[0]) assert (stored == reference_q);
+            if (!sweep_busy && !(commit_tracked_q[0] && tracked_mask_q[TrackedLane])) begin
+              assert (stored == reference_q);
+            end
             if (sweep_busy && u_lanes.u_psum_bank.sweep_row_q > tracked_row) begin
               assert (stored == '0);
             end
           end
         end
+      end
+    end
+
+    // Helpers for the induction on the commit: the zero write follows the tracked commit read
+    always_comb begin
+      if (rst_n_q && !clear_i && commit_tracked_q[0]) begin
+        assert (tracked_committed_q && !sweep_busy);
+        assert (u_lanes.u_psum_bank.zero_valid_q && u_lanes.u_psum_bank.zero_ctx_q == tracked_ctx
+                && u_lanes.u_psum_bank.zero_sub_bank_q == tracked_way
+                && u_lanes.u_psum_bank.zero_row_q == tracked_row
+                && u_lanes.u_psum_bank.zero_lanes_q == tracked_mask_q);
+        assert (phase_q[tracked_ctx] == CtxCommit);
       end
     end
 
