@@ -172,6 +172,17 @@ first event of an item needs more than twenty cycles to reach them, so no
 event can meet a missing entry. The issuer reports the layer issued only after the
 last mask load has finished.
 
+The loader takes one load at a time, so a group sees a tile start and then
+that tile's entries alone, and the next tile start comes only after the last
+of them. The mask filter depends on this order. It builds each bitmap row in a
+register from consecutive entries, and an entry of the other tile slot in
+between would start the row again and lose the bits already set, so the
+row's earlier positions would miss and its base ordinal would be wrong.
+``esn_mask_order_chk`` asserts the order at every mask filter, and the mask
+filter proof assumes it. Within this order the filter needs no gap between a
+tile's last entry and its first event, because an event taken in the cycle
+after the entry already finds it.
+
 Pairs and the W-Buffer
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -535,28 +535,39 @@ Formal proofs
 
 ``make formal`` runs every task of every ``dv/formal/<harness>/<harness>.sby``
 through SymbiYosys. Each task has its own ``timeout``, and the target passes
-only when every task ends proved. A counterexample, an undecided result, a
-timeout or an error fails it, and the runner prints one line per task. A
-task in ``bmc`` mode would be printed as bounded with its depth and is never
-counted as proved. There are none at present.
+only when every proof task ends proved and every cover task reaches its
+covers. A counterexample, an undecided result, a timeout, an unreached
+cover or an error fails it, and the runner prints one line per task. A task
+in ``bmc`` mode would be printed as bounded with its depth and fails the
+target. There are none at present.
 
 The harnesses drive the units at their ports, at four streams and two
 contexts. Every RAM is replaced by the stand-in
 ``dv/formal/common/esn_ram_1r1w.sv``, which keeps one word at an address the
-harness chooses and returns free data from every other address. Every
-tracked position, word, stream and item is a register with a free initial
-value that never changes, so one proof covers every choice. The tracked lane
-of ``accum_lanes_sums`` is a parameter (lane 5), since the 16 lanes are one
-generate loop. The harnesses
-read a few internal names where a property or an induction helper needs
-them (the psum bank's write port and RAM instances, the stand-in's word and
-the sweep counter). A rename there stops elaboration, which fails the task.
+harness chooses and returns free data from every other address. Where the
+harness names one slice of the word, the other slices keep nothing and read
+free data as well. Every tracked position, word, stream and item is a
+register with a free initial value that never changes, so one proof covers
+every choice.
+
+Every proof is a k-induction run of ``smtbmc yices``. An invariant of a unit
+is rarely inductive on its own, because the solver may start the induction
+from a state that no run reaches, for example a harness queue that disagrees
+with the unit's pipeline. Each harness therefore asserts helper invariants
+that tie its reference state to the unit's state (the slot table and the
+commit walk, the index build and the lookup pipeline, the stage of every
+pending psum hit), and these are proved in the same task. They read the
+internal names they need, and a rename there stops elaboration, which fails
+the task. The launch, mask filter and commit order harnesses also have a
+``cover`` task, which shows that the property's interesting case is
+reachable under the harness's assumptions, so that contradictory
+assumptions cannot pass as a proof.
 
 ============================  ==================================================  ========================
 Task                          Property                                            Engine
 ============================  ==================================================  ========================
-``launch_item``               An entry pushed into a decoder stream leaves in     ``abc pdr``
-                              exactly one launch event with that stream's bit,
+``launch_item``               An entry pushed into a decoder stream leaves in     ``smtbmc yices``,
+                              exactly one launch event with that stream's bit,    k-induction, depth 8
                               as the stream's next item in push order and with
                               its own position, and not after its pair's
                               ``pair_end``. The im2col output of that event is
@@ -565,19 +576,19 @@ Task                          Property                                          
                               output width, with that column. A second im2col
                               is checked against the same definition over its
                               whole input range.
-``launch_handshake``          Pops stay within the visible heads, the tag pops    ``abc pdr``
-                              only with every stream at ``end_of_pair``, a
+``launch_handshake``          Pops stay within the visible heads, the tag pops    ``smtbmc yices``,
+                              only with every stream at ``end_of_pair``, a        k-induction, depth 8
                               beat is ascending and held until taken, and the
                               launch pops something when every stream shows a
                               head, a tag is ready and the output has room.
-``mask_filter_hits``          The tracked event, at a tracked output position,    ``abc pdr``
-                              leaves exactly when that position has a mask
+``mask_filter_hits``          The tracked event, at a tracked output position,    ``smtbmc yices``,
+                              leaves exactly when that position has a mask        k-induction, depth 4
                               entry since its slot's tile start, once, with
                               the entry's ordinal, after every event that came
                               before it and before every event that came after
                               it.
 ``accum_lanes_sums``          Every write of the tracked lane of the tracked      ``smtbmc yices``,
-                              (context, sub-bank, row) stores the saturating      k-induction, depth 20
+                              (context, sub-bank, row) stores the saturating      k-induction, depth 3
                               sum of the value stored before and the weights of
                               the oldest hit not yet written, every hit is
                               written within five cycles, no write comes
@@ -587,12 +598,22 @@ Task                          Property                                          
                               in the lanes of its mask, except by the zero        k-induction, depth 20
                               sweep. This includes the commit's read and zero
                               write, which use the entry's lanes.
-``commit_order_order``        Group 0's commit unit sends each context that has   ``abc pdr``
-                              its block exactly once, whole, framed by
+``commit_order_order``        Group 0's commit unit sends each context that has   ``smtbmc yices``,
+                              its block exactly once, whole, framed by            k-induction, depth 6
                               ``ctx_first`` and ``ctx_last``, in allocation
                               order, and pulses ``commit_done`` only while its
                               slot is offered and after the last beat.
+``launch_cover``              The tracked item leaves third in a beat that        ``smtbmc yices``, cover
+                              closes its pair.
+``mask_filter_cover``         The tracked event leaves, after a held output,      ``smtbmc yices``, cover
+                              as the third entry of its tile.
+``commit_order_cover``        A context of two rows ends while the next context   ``smtbmc yices``, cover
+                              waits behind it.
 ============================  ==================================================  ========================
+
+The lanes harness has no cover task. Its interesting states come only after
+the 64-cycle zero sweep that follows reset, and a cover run that deep was
+not made.
 
 The lanes proofs compare against a saturating add written in the harness,
 not the package function. In ``accum_lanes_sums`` the reference value
@@ -607,45 +628,70 @@ Results
 ~~~~~~~
 
 The results below are from one run of ``make formal`` with ``JOBS=2`` on
-the shared 8-core machine, with other builds running beside it (a load
-average near 30). Only one task is proved. The others did not finish within
-their time limits, so ``make formal`` fails and is not part of the test
-command.
+the shared 8-core machine, with testbench builds and a synthesis run beside
+it (a load average between 20 and 30). Six tasks pass and three did not
+finish within their time limits, so ``make formal`` fails and is not part of
+the test command. The depth of a task that did not finish is read from its
+base-case log, which checks the properties from reset.
 
-========================  =================  ===================================================
-Task                      Time limit         Result
-========================  =================  ===================================================
-``accum_lanes_gating``    600 s              proved by k-induction at depth 20 in 15 s
-``accum_lanes_sums``      1200 s             did not finish (the base case passed; the
-                                             induction step was still running)
-``launch_item``           600 s              did not finish
-``launch_handshake``      600 s              did not finish
-``mask_filter_hits``      600 s              failed: counterexample at step 18
-``commit_order_order``    600 s              did not finish; a k-induction run at depth 16
-                                             fails its induction step on unreachable states
-                                             (the harness's expected queue is not tied to the
-                                             scheduler's slot table), so the task needs helper
-                                             invariants before any engine can close it
-========================  =================  ===================================================
+========================  ==========  ==========================================================
+Task                      Time limit  Result
+========================  ==========  ==========================================================
+``accum_lanes_gating``    600 s       proved by k-induction at depth 20 in 16 s
+``accum_lanes_sums``      900 s       did not finish; no counterexample within depth 3 (the
+                                      base case passed), and the induction step was still
+                                      running at the limit (proved in a later run, below)
+``commit_order_order``    900 s       proved by k-induction at depth 6 in 100 s
+``commit_order_cover``    900 s       cover reached at step 11 (11 s)
+``launch_item``           600 s       did not finish; the base case found no counterexample in
+                                      steps 0 to 4 and was still checking step 5, and the
+                                      induction step was still running
+``launch_handshake``      600 s       did not finish; as ``launch_item``, no counterexample
+                                      in steps 0 to 4
+``launch_cover``          600 s       cover reached at step 4 (11 s)
+``mask_filter_hits``      900 s       proved by k-induction at depth 4 in 286 s
+``mask_filter_cover``     900 s       cover reached at step 10 (11 s)
+========================  ==========  ==========================================================
 
-The counterexample of ``mask_filter_hits`` has not been analysed to the end.
-In it, tile slot 1's last entry (ordinal 1) arrives in cycle 4 and slot 0's
-tile start in the same cycle, slot 0's entries follow in cycles 6 and 7, and
-slot 1's bundles start in cycle 6. The tracked event (slot 1, row 1, column
-12, whose entry with ordinal 0 came in cycle 2) enters in cycle 8 and never
-leaves, and an event that entered after it leaves in cycle 18. The harness
-lets a slot's events start two cycles after its last entry, which
-``microarchitecture.rst`` allows but the SPU never does (it waits more than
-twenty cycles). The harness had assumed a gap of three cycles at first, but
-that gap could not be added to ``esn_mask_filter_chk`` because
-``tb_mask_filter`` sends events sooner, so the assumption was removed. The
-trace is in ``build/formal/mask_filter_hits/engine_0/trace.vcd`` after
-``make formal FORMAL=mask_filter``.
+The whole run took 22 min 12 s of wall-clock time, 21 min of it in the
+three tasks that ran out of time. In the two launch tasks every induction
+query over the full launch logic (four streams of three heads, ranked and
+merged) stays open for minutes even at depth 1, and a ``bitwuzla`` run and
+an ``abc pdr`` run of ``launch_handshake`` did not finish either, so these
+two tasks are not closed. ``accum_lanes_sums`` has helper invariants for the
+stage of every pending hit, the value each one will write, the operand that
+stage 2 selects and the weight sets it reads, and its induction step at
+depth 3 did not finish in 900 s in this run. A run that does not finish is never
+counted as a proof.
 
-The whole run took 30 min 6 s of wall-clock time (10 min 13 s of CPU time),
-most of it in time limits running out. With every task proved it would be
-bounded by the longest task, but today ``make formal`` does not pass and
-should not join CI.
+After this run, induction counterexamples at depth 2 showed two gaps in the
+lanes harness's helpers: the stored word may differ from the reference only
+while the zero write of a tracked commit read is due, and the harness's
+commit delay must be cleared by a flush like the unit's. With both added,
+the two lanes tasks were run again (``make formal FORMAL=accum_lanes``,
+``JOBS=2``, on the same loaded machine). ``accum_lanes_gating`` was proved
+at depth 20 in 10 s and ``accum_lanes_sums`` was proved by k-induction at
+depth 3 in 897 s, three seconds inside its limit, so its limit is now
+1800 s. Seven of the nine tasks now pass, and ``launch_item`` and
+``launch_handshake`` are the two open ones. The full target has not been run
+again since.
+
+The mask filter's earlier counterexamples came from the harness, not from
+the gap between a tile's last entry and its first event. The harness let
+the two tile slots' entries interleave. In the shortest trace (nine steps)
+slot 0's first entry (row 1, column 11, ordinal 0) is followed by an entry
+of slot 1 and then by slot 0's second entry (row 1, column 13). The filter
+builds a bitmap row from consecutive entries only, so the third entry
+started row 1 of slot 0 again, its bitmap lost column 11 and its base
+ordinal became 1, and the tracked event at column 11 was dropped while an
+event after it left. The mask loader never interleaves (it takes one load at
+a time and sends the next tile start after the last entry of the previous
+tile), so this is now a rule of the unit, stated in
+``microarchitecture.rst``, assumed by the harness and asserted by
+``esn_mask_order_chk`` at every mask filter, so in ``tb_mask_filter``,
+``tb_spu`` and every top-level simulation. The harness still lets a slot's
+events start in the cycle after its last entry, and the proof covers that
+case.
 
 How the parts make invariant 1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -684,6 +730,9 @@ Part                Assumption                                  Where it is chec
                     ascending (row, col) order, and not in      ``entry_ordinal_in_order``,
                     the cycle of the slot's tile start          ``entry_position_ascending``,
                                                                 ``no_start_with_entry``)
+``mask_filter``     Entries come only for the slot of the       ``esn_mask_order_chk``
+                    latest tile start, so the two slots'        (``entry_of_latest_tile``), bound at
+                    entries never interleave                    every mask filter
 ``mask_filter``     A slot's tile start and entries come only   ``esn_mask_filter_chk``
                     while the filter holds none of the slot's   (``tile_load_while_idle``)
                     events, counted by pair ends
@@ -733,13 +782,19 @@ Reductions
 ==========================  ====================================================================
 Harness                     Reduction
 ==========================  ====================================================================
-``launch``                  Four streams, decoder FIFOs of four entries, positions drawn from
+``launch``                  Four streams, decoder FIFOs of four entries that store positions of
                             3 bits (row 0, columns 0 to 7) for the tracked-item proof; the
                             separate im2col check takes every position
-``mask_filter``             Four streams; tile rows 0 to 3 and columns 0 to 15; one tracked
+``mask_filter``             Four streams; the filter built with 16 columns and 4 tile rows per
+                            slot (its ``MapSize`` and ``TileRows`` parameters, 128 and 32 in
+                            the design), which are the positions the harness uses; one tracked
                             bitmap row in the RAM stand-in
-``accum_lanes``             Four streams and two contexts; one tracked lane (lane 5); one
-                            tracked word per RAM; weights of other lanes free in every cycle
+``accum_lanes``             Four streams and two contexts; one tracked word per RAM. For
+                            ``sums`` the lanes are built with two lanes (the ``Lanes``
+                            parameter, 16 in the design), lane 1 is tracked and the RAM
+                            stand-ins keep only its slice. For ``gating`` all 16 lanes are
+                            built and lane 5 is tracked. Weights of the other lanes are free in
+                            every cycle
 ``commit_order``            Two contexts, group 0's commit unit with the other groups' commit
                             done free; entry store data free
 ==========================  ====================================================================

@@ -70,6 +70,16 @@ module esn_bind;
       .filter_accum_tag_o         (filter_accum_tag_o)
   );
 
+  bind esn_mask_filter esn_mask_order_chk u_mask_order_chk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .core_all_clear_i (core_all_clear_i),
+      .tile_start_i     (mbuf_filter_tile_start_i),
+      .tile_slot_i      (mbuf_filter_tile_slot_i),
+      .entry_valid_i    (mbuf_filter_entry_valid_i),
+      .entry_tile_slot_i(mbuf_filter_entry_i.tile_slot)
+  );
+
   bind esn_accum esn_accum_chk u_accum_chk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

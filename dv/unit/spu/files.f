@@ -27,6 +27,7 @@ rtl/checkers/esn_wbuf_chk.sv
 rtl/checkers/esn_fetch_chk.sv
 rtl/checkers/esn_gap_decoder_chk.sv
 rtl/checkers/esn_mask_filter_chk.sv
+rtl/checkers/esn_mask_order_chk.sv
 rtl/checkers/esn_accum_chk.sv
 rtl/checkers/esn_launch_chk.sv
 rtl/checkers/esn_spu_chk.sv
