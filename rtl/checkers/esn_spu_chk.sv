@@ -9,6 +9,7 @@ module esn_spu_chk
     input logic                                     launch_im2col_valid,
     input logic                                     im2col_launch_ready,
     input logic                                     launch_im2col_pair_end,
+    input logic [                   IssueWidth-1:0] launch_im2col_event_valid,
     input logic [                   IssueWidth-1:0] im2col_event_valid_s1,
     input logic                                     launch_fetch_tag_pop,
     // Skid stage to the mask filter
@@ -34,6 +35,14 @@ module esn_spu_chk
 
   logic filter_accept;
   assign filter_accept = bundle_valid_q && filter_im2col_ready;
+
+  // im2col drops nothing
+  // The gap decoders keep only positions whose output column lies in the map, so the
+  // im2col bound never removes an event. The equivalence proof of mutant m73 assumes this.
+  im2col_keeps_every_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_im2col_valid |-> im2col_event_valid_s1 == launch_im2col_event_valid)
+  else $error("im2col dropped an event that the decoders kept");
 
   // Skid stage handshake
   skid_never_overflows :
