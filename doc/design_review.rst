@@ -214,21 +214,29 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
        changes the decoders' codeword width and the neuron unit's membrane
        base under the current layer's last pairs and commits.
      - high
-     - A next configuration for the loaders and a current one for the
-       compute units, loaded at the layer boundary. Not built yet: the next
-       layer is still read only after the current layer's last write
-       response, so the case cannot arise in the present RTL.
+     - A next configuration for the tiler and the issuer and a current one
+       for the compute units and the data loaders, loaded at the layer
+       boundary after the current layer's last write response. Only the
+       descriptor and the row pointer tables of the next layer are read
+       early.
      - ``top_layer_change`` (two layers that differ in codeword width,
-       membrane base, leak and threshold)
+       membrane base, leak and threshold); ``unit-seq`` (the configuration
+       still holds the completed layer at its layer end, no settings strobe
+       before it); the sequencer checker's assertions that the configuration
+       changes only at the strobe and the strobe never comes while a layer
+       runs
    * - C2
      - A failing check or an error response on the next layer's reads stops
        the chain while the current layer still runs.
      - high
      - The next layer's error is held until the current layer has completed,
-       and the current layer's own error or abort wins. Specified in
-       ``interface.rst``; not built, for the reason given under C1.
-     - ``top_next_desc``, ``top_next_read_err``, ``top_next_masktable``,
-       ``top_abort_next``
+       and the current layer's own error or abort wins. The DMA reports an
+       error on a read marked as held apart from its first-error latch.
+     - ``top_next_desc``, ``top_next_read_err`` (its row pointer case; the
+       mask and weight cases of that test are read after the boundary),
+       ``top_next_masktable``, ``top_abort_next``; ``unit-seq`` (table
+       faults of the second layer, descriptor check failures of the second
+       layer, read errors on held table reads)
    * - C3
      - Issuing the first tile's masks before the row pointer table has
        arrived needs a guessed tile length; with 25 entries per row a

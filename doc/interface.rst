@@ -358,9 +358,10 @@ One output row always fits. Each tile is run for ``t = 0 .. T - 1``. The
 input window of every ``(t, ib)`` is loaded (and its rows checked) once per
 tile and timestep.
 
-Once a descriptor has passed its checks, the first ``min(ceil(H_in / 4), 18)``
-directory beats of input region ``(t = 0, ib = 0)`` are read, before the
-first tile is cut. They are the directory of the first tile's window, read
+Once a descriptor has passed its checks and the previous layer of the chain
+has completed, the first ``min(ceil(H_in / 4), 18)`` directory beats of input
+region ``(t = 0, ib = 0)`` are read. For the first layer of a chain this is
+before the first tile is cut. They are the directory of the first tile's window, read
 early, and a row is still checked only when its window is loaded. With
 stride 2 these beats can include one that no window of the layer needs.
 

@@ -77,13 +77,15 @@ model.
 Global control
 --------------
 
-``seq_all_cfg`` carries the decoded descriptor and is stable while a layer
-runs. ``seq_all_cfg_load`` is a one-cycle pulse in the cycle after a
-layer's descriptor has passed its checks, the first cycle in which
-``seq_all_cfg`` holds the new layer, and every unit that keeps its own copy of
-a layer setting, or a value derived from one, loads it on that pulse. The
-pulse comes before the layer's first window request and first row, and the
-bound checkers of the gap decoder and the S-Buffer assert that.
+``seq_all_cfg`` carries the current layer's decoded descriptor and is
+stable from the layer's start until it has completed, including its drain.
+``seq_all_cfg_load`` is a one-cycle pulse in the first cycle in which
+``seq_all_cfg`` holds a new layer, and every unit that keeps its own copy of a
+layer setting, or a value derived from one, loads it on that pulse. The pulse
+comes at the layer boundary (see layer chains below), before the layer's
+first window request and first row, and the bound checkers of the gap decoder
+and the S-Buffer assert that. The tiler and the issuer work from a second
+copy inside the sequencer, which can already hold the next layer.
 ``sched_all_ctx`` is the table of the four context slots.
 ``core_all_clear`` is a one-cycle pulse from the sequencer that returns every
 unit's control state to its reset value (it ends a flush). Units must treat
@@ -153,6 +155,67 @@ We do not request the masks before the tables have arrived. A tile's entry
 count is known only from the table, and a guessed count either cuts the tile
 short or takes the next tile's entries into its slot, after which the SPUs'
 entry counts never match.
+
+Layer chains
+~~~~~~~~~~~~
+
+A chain overlaps the start of a layer with the drain of the one before it.
+The sequencer keeps two copies of the layer configuration. The next
+configuration is decoded from the descriptor and drives the tiler and the
+issuer. The current configuration (``seq_all_cfg``) drives the compute units
+and the loaders that read data of the running layer: decoders, S-Buffer and
+its checker, mask loader, weight fetchers, im2col, neuron units, encoders and
+commit. The current copy is loaded from the next one only at the layer
+boundary, which is the cycle in which the running layer has completed (every
+unit idle and every write answered, the same two quiet cycles that count
+``LAYERS_DONE``). So a new codeword width, membrane base, leak or threshold
+never reaches a unit while the previous layer's last pairs, commits and
+membrane writes are still in flight.
+
+Once the issuer reports the current layer issued (its last tile's masks are
+in), the sequencer reads the next descriptor, runs the three check cycles
+and starts the tiler, which reads and checks the first pass's row pointer
+tables and cuts the first tile. The tile waits in the tiler's one-entry
+queue. At the boundary the sequencer loads the current configuration, starts
+the issuer and raises ``seq_all_cfg_load`` a cycle later. The issuer then
+takes the waiting tile (the handshake is held for the start cycle and the one
+after, because the issuer flags a resident layer's first-pass weights only
+two cycles after its start), requests its masks, the first windows and the
+resident weights, and the directory prefetch reads the first window's
+directory. A chained layer's start thus no longer waits for its descriptor
+and table reads, only for the masks and the directory, then the packets.
+
+These reads go early because they have storage of their own. The descriptor
+lives in the sequencer, and the table RAM and the tile queue of the tiler are
+free once the current layer has been issued. The others wait for the
+boundary, for the following reasons.
+
+* Masks go into a tile slot, and the SPUs count a slot's entries from its
+  tile start. The slot that the next layer's first tile would use can still
+  hold entries of the current layer's last tiles.
+* Resident weights go into the W-Buffer slots that the current layer's last
+  pairs still read, and the weight fetchers take their addressing from the
+  current configuration.
+* The first window's directory and every window belong to the input regions,
+  which the previous layer writes, so they must wait for its last write
+  response.
+
+An error of the next layer is held as pending instead of stopping the chain.
+These are a failed descriptor check, a row pointer table that fails its check
+(``MASK_TABLE``), and ``SLVERR`` or ``DECERR`` on the next descriptor or
+its tables. The sequencer marks the descriptor and row pointer clients as
+held while they read for the next layer (``seq_dma_read_held``), and the DMA
+reports an error response on a held client on ``dma_seq_held_error`` with its
+burst address, without taking its first-error latch, so an error of the
+current layer is still reported. The first pending error wins. At the
+boundary a pending error stops the chain exactly as it would have at the
+next layer's start: a descriptor error is reported at once, and a table or
+read error starts the flush. An error or abort of the current layer starts
+its own flush first, and the pending error is dropped. A held error whose
+response arrives in the cycle after the boundary, when the next layer has
+already become the current one, starts a flush at once. In ``esn_sensor``
+the region set is released and the class frame started by the current
+layer's end as before, so the early reads release nothing.
 
 Tile masks
 ~~~~~~~~~~

@@ -112,6 +112,10 @@ module esn_core
   logic dma_seq_error;
   logic dma_seq_error_write;
   addr_t dma_seq_error_addr;
+  logic [1:0] seq_dma_read_held;
+  logic [NumReadClients-1:0] client_read_held;
+  logic dma_seq_held_error;
+  addr_t dma_seq_held_error_addr;
 
   // DMA read clients
   logic [NumReadClients-1:0] client_dma_read_req_valid;
@@ -273,6 +277,9 @@ module esn_core
       .dma_seq_error_i           (dma_seq_error),
       .dma_seq_error_write_i     (dma_seq_error_write),
       .dma_seq_error_addr_i      (dma_seq_error_addr),
+      .seq_dma_read_held_o       (seq_dma_read_held),
+      .dma_seq_held_error_i      (dma_seq_held_error),
+      .dma_seq_held_error_addr_i (dma_seq_held_error_addr),
       .seq_all_clear_o           (core_all_clear),
       .seq_all_cfg_o             (seq_all_cfg),
       .seq_all_cfg_load_o        (seq_all_cfg_load),
@@ -367,6 +374,12 @@ module esn_core
       .group_sched_commit_done_i (group_sched_commit_done)
   );
 
+  // Reads of the next layer whose errors the sequencer holds
+  always_comb begin
+    client_read_held = '0;
+    client_read_held[RdRowptr:RdDescriptor] = seq_dma_read_held;
+  end
+
   esn_dma u_dma (
       .clk_i                        (clk_i),
       .rst_ni                       (rst_ni),
@@ -377,6 +390,9 @@ module esn_core
       .dma_seq_error_o              (dma_seq_error),
       .dma_seq_error_write_o        (dma_seq_error_write),
       .dma_seq_error_addr_o         (dma_seq_error_addr),
+      .seq_dma_read_held_i          (client_read_held),
+      .dma_seq_held_error_o         (dma_seq_held_error),
+      .dma_seq_held_error_addr_o    (dma_seq_held_error_addr),
       .dma_bin_write_done_o         (dma_bin_write_done_o),
       .client_dma_read_req_valid_i  (client_dma_read_req_valid),
       .dma_client_read_req_ready_o  (dma_client_read_req_ready),

@@ -12,6 +12,10 @@ module esn_dma
     output logic                             dma_seq_error_o,
     output logic                             dma_seq_error_write_o,
     output addr_t                            dma_seq_error_addr_o,
+    // Read clients whose error responses belong to the next layer and are held by the sequencer
+    input  logic       [ NumReadClients-1:0] seq_dma_read_held_i,
+    output logic                             dma_seq_held_error_o,
+    output addr_t                            dma_seq_held_error_addr_o,
     // Response to the last burst of a binner write request
     output logic                             dma_bin_write_done_o,
     // Read clients in rd_client_e order, each asking only with room for every beat
@@ -64,12 +68,17 @@ module esn_dma
   localparam logic [1:0] AxiBurstIncr = 2'b01;
 
   logic  read_idle;
+  logic  read_error_any;
   logic  read_error;
   addr_t read_error_addr;
   logic  write_idle;
   logic  write_pending;
   logic  write_error;
   addr_t write_error_addr;
+
+  logic  read_error_held;
+  logic  held_error_q;
+  addr_t held_error_addr_q;
 
   logic  error_seen_q;
   logic  error_q;
@@ -82,7 +91,7 @@ module esn_dma
       .core_all_clear_i           (core_all_clear_i),
       .seq_dma_flush_i            (seq_dma_flush_i),
       .read_idle_o                (read_idle),
-      .read_error_o               (read_error),
+      .read_error_o               (read_error_any),
       .read_error_addr_o          (read_error_addr),
       .client_dma_read_req_valid_i(client_dma_read_req_valid_i),
       .dma_client_read_req_ready_o(dma_client_read_req_ready_o),
@@ -137,6 +146,30 @@ module esn_dma
   assign m_axi_awid_o = '0;
   assign m_axi_awsize_o = AxiSize16;
   assign m_axi_awburst_o = AxiBurstIncr;
+
+  // An error on a read of the next layer goes to the sequencer, which holds it until the
+  // current layer has completed, and never takes the first-error latch
+  assign read_error_held = read_error_any
+      && ((dma_client_read_valid_o & seq_dma_read_held_i) != '0);
+  assign read_error = read_error_any && !read_error_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_error_q <= 1'b0;
+      held_error_addr_q <= '0;
+    end else if (core_all_clear_i) begin
+      held_error_q <= 1'b0;
+      held_error_addr_q <= '0;
+    end else begin
+      held_error_q <= read_error_held;
+      if (read_error_held) begin
+        held_error_addr_q <= read_error_addr;
+      end
+    end
+  end
+
+  assign dma_seq_held_error_o = held_error_q;
+  assign dma_seq_held_error_addr_o = held_error_addr_q;
 
   // Only the first error is reported, and a read error wins a tie
   always_ff @(posedge clk_i or negedge rst_ni) begin

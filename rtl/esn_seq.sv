@@ -1,8 +1,10 @@
 // Layer sequencer. It walks the descriptor chain, reads and checks each
-// descriptor, hands the decoded layer to the tiler and the issuer and waits
-// until every unit has drained before the next one. Errors and aborts end in
-// a flush of the DMA and a one-cycle clear of all control state before they
-// are reported.
+// descriptor and hands the decoded layer to the tiler and the issuer. Once a
+// layer is fully issued, the next descriptor is read and checked and the
+// tiler reads its row pointer tables while the current layer drains; the
+// issuer and the compute units move to the next layer only after the current
+// one has completed. Errors and aborts end in a flush of the DMA and a
+// one-cycle clear of all control state before they are reported.
 module esn_seq
   import esn_pkg::*;
 #(
@@ -34,6 +36,9 @@ module esn_seq
     input  logic                           dma_seq_error_i,
     input  logic                           dma_seq_error_write_i,
     input  addr_t                          dma_seq_error_addr_i,
+    output logic        [             1:0] seq_dma_read_held_o,
+    input  logic                           dma_seq_held_error_i,
+    input  addr_t                          dma_seq_held_error_addr_i,
     output logic                           seq_all_clear_o,
     // Layer configuration
     output layer_cfg_t                     seq_all_cfg_o,
@@ -91,7 +96,8 @@ module esn_seq
     SeqClear,
     SeqSettle,
     SeqReport,
-    SeqClass
+    SeqClass,
+    SeqReady
   } seq_state_e;
 
   seq_state_e state_q, state_d;
@@ -103,7 +109,13 @@ module esn_seq
   logic [DescKeptBeats*WordsPerBeat-1:0][31:0] desc_q;
   logic [2:0] desc_beat_q;
   layer_cfg_t cfg_q;
+  layer_cfg_t cur_cfg_q;
+  logic layer_active_q;
   logic cfg_load_q;
+  logic pend_valid_q;
+  logic pend_flush_q;
+  err_code_e pend_code_q;
+  addr_t pend_addr_q;
   logic range_err_q;
   logic align_err_q;
   logic shape_err_q;
@@ -118,6 +130,24 @@ module esn_seq
   logic desc_req_fire;
   logic desc_beat_fire;
   logic in_layer;
+  logic next_tables;
+  logic held_now;
+  logic held_late;
+  logic table_error_next;
+  logic table_error_now;
+  logic desc_fail_next;
+  logic new_pend;
+  logic new_pend_flush;
+  err_code_e new_pend_code;
+  addr_t new_pend_addr;
+  logic pend_now;
+  logic pend_flush_now;
+  err_code_e pend_code_now;
+  addr_t pend_addr_now;
+  logic pend_act;
+  logic stop_now;
+  logic cur_load;
+  logic tile_hold;
   logic flush_start;
   logic idle_error;
   err_code_e flush_code;
@@ -131,10 +161,13 @@ module esn_seq
   logic class_end;
 
   logic seq_tiler_start;
+  logic seq_issuer_start;
   logic tiler_seq_issued;
   logic tiler_seq_table_error;
   logic tiler_issuer_tile_valid;
   logic issuer_tiler_tile_ready;
+  logic tile_valid_gated;
+  logic tile_ready_gated;
   mbuf_load_t tiler_issuer_tile;
   logic [PassWidth-1:0] tiler_issuer_pass;
   logic tiler_issuer_first_tile;
@@ -213,23 +246,85 @@ module esn_seq
     endcase
   end
 
-  // Errors
+  // Errors of the current layer
   assign in_layer = busy_q && !flushing_q && (state_q != SeqReport);
   // The binner writes while no chain runs, so an error response can also arrive when idle
   assign idle_error = (state_q == SeqIdle) && dma_seq_error_i;
-  assign flush_start = (in_layer && (dma_seq_error_i || tiler_seq_table_error || regs_seq_abort_i))
-      || idle_error;
+
+  // Reads of the next layer while the current one runs: its descriptor, then its tables
+  assign next_tables = layer_active_q && (state_q == SeqReady);
+  assign seq_dma_read_held_o[DescClient] = layer_active_q && (state_q == SeqDescData);
+  assign seq_dma_read_held_o[RowptrClient] = next_tables;
+
+  // A held read error reaches us a cycle after its beat. If the current layer has ended in
+  // between, the next layer has started (or its own stop is under way), so the error acts at once.
+  assign held_now = dma_seq_held_error_i && layer_active_q && !cfg_load_q;
+  assign held_late = dma_seq_held_error_i && !held_now;
+  assign table_error_next = next_tables && tiler_seq_table_error;
+  assign table_error_now = tiler_seq_table_error && !next_tables;
+  assign desc_fail_next = (state_q == SeqCheckDone) && desc_fail && layer_active_q;
+
+  assign stop_now = (in_layer && (dma_seq_error_i || held_late || table_error_now
+      || regs_seq_abort_i)) || idle_error;
+
+  // Errors of the next layer, held until the current layer has completed; the first one wins
+  assign new_pend = held_now || table_error_next || desc_fail_next;
+  always_comb begin
+    new_pend_flush = 1'b1;
+    new_pend_code = ErrAxiRead;
+    new_pend_addr = dma_seq_held_error_addr_i;
+    if (!held_now && table_error_next) begin
+      new_pend_code = ErrMaskTable;
+      new_pend_addr = desc_addr_q;
+    end else if (!held_now) begin
+      new_pend_flush = 1'b0;
+      new_pend_code = desc_code;
+      new_pend_addr = desc_addr_q;
+    end
+  end
+
+  assign pend_now = pend_valid_q || new_pend;
+  assign pend_flush_now = pend_valid_q ? pend_flush_q : new_pend_flush;
+  assign pend_code_now = pend_valid_q ? pend_code_q : new_pend_code;
+  assign pend_addr_now = pend_valid_q ? pend_addr_q : new_pend_addr;
+  assign pend_act = layer_end && pend_now;
+  assign flush_start = stop_now || (pend_act && pend_flush_now);
 
   always_comb begin
     if (dma_seq_error_i) begin
       flush_code = dma_seq_error_write_i ? ErrAxiWrite : ErrAxiRead;
       flush_addr = dma_seq_error_addr_i;
-    end else if (tiler_seq_table_error) begin
+    end else if (held_late) begin
+      flush_code = ErrAxiRead;
+      flush_addr = dma_seq_held_error_addr_i;
+    end else if (table_error_now) begin
       flush_code = ErrMaskTable;
       flush_addr = desc_addr_q;
-    end else begin
+    end else if (regs_seq_abort_i) begin
       flush_code = ErrAborted;
       flush_addr = '0;
+    end else begin
+      flush_code = pend_code_now;
+      flush_addr = pend_addr_now;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+      pend_flush_q <= 1'b0;
+      pend_code_q <= ErrNone;
+      pend_addr_q <= '0;
+    end else if (seq_all_clear_o || stop_now || layer_end || (state_q == SeqIdle)) begin
+      pend_valid_q <= 1'b0;
+      pend_flush_q <= 1'b0;
+      pend_code_q <= ErrNone;
+      pend_addr_q <= '0;
+    end else if (new_pend && !pend_valid_q) begin
+      pend_valid_q <= 1'b1;
+      pend_flush_q <= new_pend_flush;
+      pend_code_q <= new_pend_code;
+      pend_addr_q <= new_pend_addr;
     end
   end
 
@@ -251,20 +346,38 @@ module esn_seq
       && sbuf_seq_idle_i
       && (wfetch_seq_idle_i == '1)
       && !dma_seq_writes_pending_i;
-  assign layer_end = (state_q == SeqRun) && !flush_start && quiet_q && quiet_now;
+  assign layer_end = layer_active_q && in_layer && !stop_now && quiet_q && quiet_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_q <= 1'b0;
     end else begin
-      quiet_q <= (state_q == SeqRun) && quiet_now;
+      quiet_q <= layer_active_q && in_layer && quiet_now && !layer_end && !cur_load;
+    end
+  end
+
+  // Layer boundary: the checked next layer becomes the current one once the current layer has
+  // completed, or at once when no layer runs
+  assign cur_load = (state_q == SeqReady) && !stop_now && !pend_now
+      && (!layer_active_q || layer_end);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layer_active_q <= 1'b0;
+    end else if (seq_all_clear_o || flush_start) begin
+      layer_active_q <= 1'b0;
+    end else if (cur_load) begin
+      layer_active_q <= 1'b1;
+    end else if (layer_end) begin
+      layer_active_q <= 1'b0;
     end
   end
 
   // Chain end, held for the class-count frame in esn_sensor
-  assign class_start = ClassStream && layer_end && cfg_q.last && (class_seen_q || cfg_q.classifier);
+  assign class_start = ClassStream && layer_end && cur_cfg_q.last
+      && (class_seen_q || cur_cfg_q.classifier);
   assign class_end = (state_q == SeqClass) && bin_seq_class_done_i && !flush_start;
-  assign chain_end = (layer_end && cfg_q.last && !class_start) || class_end;
+  assign chain_end = (layer_end && cur_cfg_q.last && !class_start) || class_end;
 
   // The class frame reports the last classifier layer of the chain
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,18 +393,19 @@ module esn_seq
       if (layer_end) begin
         first_layer_q <= 1'b0;
       end
-      if (layer_end && cfg_q.classifier) begin
+      if (layer_end && cur_cfg_q.classifier) begin
         class_seen_q <= 1'b1;
-        class_base_q <= cfg_q.count_base;
-        class_channels_q <= cfg_q.out_channels;
+        class_base_q <= cur_cfg_q.count_base;
+        class_channels_q <= cur_cfg_q.out_channels;
       end
     end
   end
 
   assign seq_bin_first_layer_done_o = layer_end && first_layer_q;
   assign seq_bin_class_start_o = class_start;
-  assign seq_bin_class_base_o = cfg_q.classifier ? cfg_q.count_base : class_base_q;
-  assign seq_bin_class_channels_o = cfg_q.classifier ? cfg_q.out_channels : class_channels_q;
+  assign seq_bin_class_base_o = cur_cfg_q.classifier ? cur_cfg_q.count_base : class_base_q;
+  assign seq_bin_class_channels_o = cur_cfg_q.classifier ? cur_cfg_q.out_channels
+      : class_channels_q;
 
   // Descriptor read
   assign desc_req_fire = seq_dma_read_req_valid_o[DescClient] && dma_seq_read_req_ready_i[DescClient];
@@ -342,12 +456,20 @@ module esn_seq
       end
       SeqCheckRange: state_d = SeqCheckShape;
       SeqCheckShape: state_d = SeqCheckDone;
-      SeqCheckDone: state_d = desc_fail ? SeqReport : SeqRun;
+      SeqCheckDone: state_d = (desc_fail && !layer_active_q) ? SeqReport : SeqReady;
+      SeqReady: begin
+        if (cur_load) begin
+          state_d = SeqRun;
+        end
+      end
+      // The next descriptor is read as soon as the current layer has issued all of its work
       SeqRun: begin
         if (class_start) begin
           state_d = SeqClass;
         end else if (layer_end) begin
-          state_d = cfg_q.last ? SeqIdle : SeqDescReq;
+          state_d = cur_cfg_q.last ? SeqIdle : SeqDescReq;
+        end else if (tiler_seq_issued && !cur_cfg_q.last) begin
+          state_d = SeqDescReq;
         end
       end
       SeqClass: begin
@@ -367,6 +489,8 @@ module esn_seq
     endcase
     if (flush_start) begin
       state_d = SeqFlush;
+    end else if (pend_act) begin
+      state_d = SeqReport;
     end
   end
 
@@ -388,13 +512,18 @@ module esn_seq
         desc_addr_q <= regs_seq_chain_base_i;
       end
 
-      if (layer_end && !cfg_q.last) begin
-        desc_addr_q <= cfg_q.next;
+      if ((state_q == SeqRun) && (state_d == SeqDescReq)) begin
+        desc_addr_q <= cur_cfg_q.next;
       end
 
-      if ((state_q == SeqCheckDone) && desc_fail) begin
+      if ((state_q == SeqCheckDone) && desc_fail && !layer_active_q) begin
         err_code_q <= desc_code;
         err_addr_q <= desc_addr_q;
+      end
+
+      if (pend_act && !flush_start) begin
+        err_code_q <= pend_code_now;
+        err_addr_q <= pend_addr_now;
       end
 
       if (flush_start) begin
@@ -484,21 +613,42 @@ module esn_seq
     end
   end
 
-  assign seq_all_cfg_o   = cfg_q;
-  assign seq_tiler_start = (state_q == SeqCheckDone) && !desc_fail && !flush_start;
+  // The tiler starts on the next layer at once and the issuer only at the layer boundary
+  assign seq_tiler_start = (state_q == SeqCheckDone) && !desc_fail && !pend_now && !stop_now;
+  assign seq_issuer_start = cur_load;
 
-  // Settings strobe, one cycle after the last check stage has completed the configuration
+  // Current configuration for the compute units, loaded at the layer boundary
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_cfg_q <= '0;
+    end else if (seq_all_clear_o) begin
+      cur_cfg_q <= '0;
+    end else if (cur_load) begin
+      cur_cfg_q <= cfg_q;
+    end
+  end
+
+  assign seq_all_cfg_o = cur_cfg_q;
+
+  // Settings strobe, in the first cycle in which the current configuration holds the new layer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_load_q <= 1'b0;
     end else if (seq_all_clear_o) begin
       cfg_load_q <= 1'b0;
     end else begin
-      cfg_load_q <= seq_tiler_start;
+      cfg_load_q <= cur_load;
     end
   end
 
   assign seq_all_cfg_load_o = cfg_load_q;
+
+  // A tile cut early waits at the tiler until the issuer has taken the new configuration. The
+  // issuer flags a resident layer's first-pass weights two cycles after its start and must not
+  // take a tile before that, so the handshake is held in the start cycle and the one after.
+  assign tile_hold = cur_load || cfg_load_q;
+  assign tile_valid_gated = tiler_issuer_tile_valid && !tile_hold;
+  assign tile_ready_gated = issuer_tiler_tile_ready && !tile_hold;
 
   // Outputs to the registers and the flush
   assign seq_regs_busy_o = busy_q;
@@ -525,7 +675,7 @@ module esn_seq
       .dma_tiler_read_last_i          (dma_seq_read_last_i),
       .dma_tiler_read_data_i          (dma_seq_read_data_i),
       .tiler_issuer_tile_valid_o      (tiler_issuer_tile_valid),
-      .issuer_tiler_tile_ready_i      (issuer_tiler_tile_ready),
+      .issuer_tiler_tile_ready_i      (tile_ready_gated),
       .tiler_issuer_tile_o            (tiler_issuer_tile),
       .tiler_issuer_pass_o            (tiler_issuer_pass),
       .tiler_issuer_first_tile_o      (tiler_issuer_first_tile),
@@ -541,9 +691,9 @@ module esn_seq
       .rst_ni                         (rst_ni),
       .seq_issuer_clear_i             (seq_all_clear_o),
       .seq_issuer_cfg_i               (cfg_q),
-      .seq_issuer_start_i             (seq_tiler_start),
+      .seq_issuer_start_i             (seq_issuer_start),
       .issuer_seq_issued_o            (tiler_seq_issued),
-      .tiler_issuer_tile_valid_i      (tiler_issuer_tile_valid),
+      .tiler_issuer_tile_valid_i      (tile_valid_gated),
       .issuer_tiler_tile_ready_o      (issuer_tiler_tile_ready),
       .tiler_issuer_tile_i            (tiler_issuer_tile),
       .tiler_issuer_pass_i            (tiler_issuer_pass),

@@ -42,7 +42,7 @@ module esn_core_cover
     input logic                                  bready_i
 );
 
-  localparam int unsigned NumStates = 12;
+  localparam int unsigned NumStates = 13;
   localparam int unsigned NumCodes = 8;
   localparam int unsigned NumTimestepBins = 7;
   localparam int unsigned NumSparsityBins = 8;
@@ -62,7 +62,8 @@ module esn_core_cover
       "Clear",
       "Settle",
       "Report",
-      "Class"
+      "Class",
+      "Ready"
   };
   string code_name[NumCodes] = '{
       "None",

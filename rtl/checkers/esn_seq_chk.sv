@@ -43,6 +43,29 @@ module esn_seq_chk
       seq_all_cfg_o
   ) || seq_all_clear_o);
 
+  // The current configuration changes only at the settings strobe or after a clear, and the
+  // strobe comes only once the layer before has completed
+  logic layer_running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layer_running_q <= 1'b0;
+    end else if (seq_all_clear_o || seq_regs_layer_done_o || !seq_regs_busy_o) begin
+      layer_running_q <= 1'b0;
+    end else if (seq_all_cfg_load_o) begin
+      layer_running_q <= 1'b1;
+    end
+  end
+
+  cfg_changes_at_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$stable(seq_all_cfg_o) |-> seq_all_cfg_load_o || $past(seq_all_clear_o))
+  else $error("layer configuration changed outside the settings strobe");
+  cfg_load_after_layer_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_cfg_load_o |-> !layer_running_q)
+  else $error("settings strobe before the running layer completed");
+
   // A request is held with a stable payload until it is taken, except
   // across the clear that ends a flush
   for (genvar c = 0; c < 2; c++) begin : gen_read_req

@@ -15,6 +15,9 @@ module tb_seq;
   localparam int unsigned InjectAxiRead = 1;
   localparam int unsigned InjectAxiWrite = 2;
   localparam int unsigned InjectAbort = 3;
+  // A write error or an abort of the current layer once the next layer holds a pending error
+  localparam int unsigned InjectWriteOverPending = 4;
+  localparam int unsigned InjectAbortOverPending = 5;
 
   logic clk;
   logic rst_n;
@@ -35,6 +38,9 @@ module tb_seq;
   logic dma_error;
   logic dma_error_write;
   addr_t dma_error_addr;
+  logic [1:0] read_held;
+  logic held_error;
+  addr_t held_error_addr;
   logic all_clear;
   layer_cfg_t cfg;
   logic cfg_load;
@@ -83,6 +89,9 @@ module tb_seq;
       .dma_seq_error_i         (dma_error),
       .dma_seq_error_write_i   (dma_error_write),
       .dma_seq_error_addr_i    (dma_error_addr),
+      .seq_dma_read_held_o     (read_held),
+      .dma_seq_held_error_i    (held_error),
+      .dma_seq_held_error_addr_i(held_error_addr),
       .seq_all_clear_o         (all_clear),
       .seq_all_cfg_o           (cfg),
       .seq_all_cfg_load_o      (cfg_load),
@@ -762,11 +771,18 @@ module tb_seq;
         if (b.client == 1'b1) begin
           rowptr_beats_seen++;
           if (inject_armed && inject_kind == InjectAxiRead && rowptr_beats_seen >= inject_after) begin
-            // The failing beat is not delivered
+            // The failing beat is not delivered. A read of the next layer reports its error on
+            // the held output, as the DMA does, and the chain stops after the current layer.
             read_valid <= '0;
-            dma_error <= 1'b1;
-            dma_error_write <= 1'b0;
-            dma_error_addr <= b.burst_addr;
+            if (read_held[1]) begin
+              held_error <= 1'b1;
+              held_error_addr <= b.burst_addr;
+              held_errors_injected++;
+            end else begin
+              dma_error <= 1'b1;
+              dma_error_write <= 1'b0;
+              dma_error_addr <= b.burst_addr;
+            end
             exp_end_addr = b.burst_addr;
             inject_armed = 1'b0;
           end
@@ -809,6 +825,9 @@ module tb_seq;
   // Monitors at the rising edge
 
   int current_layer;
+  int read_layer;
+  int unsigned early_desc_reads;
+  int unsigned held_errors_injected;
   logic chain_running;
   logic chain_ended;
   logic saw_flush;
@@ -882,6 +901,7 @@ module tb_seq;
     end
     if (rst_n) begin
       if (dma_error) dma_error <= 1'b0;
+      if (held_error) held_error <= 1'b0;
 
       // Nothing may move between a clear or a descriptor error and the next START
       if (expect_quiet) begin
@@ -891,18 +911,27 @@ module tb_seq;
       end
 
       // Descriptor reads
+      // The next layer's descriptor may be read while the current layer drains, once its work
+      // has been issued
       if (read_req_valid[0] && read_req_ready[0]) begin
         checks++;
         desc_reads++;
-        if (current_layer < 0 || current_layer >= int'(num_layers)) begin
+        read_layer++;
+        if (read_layer != current_layer) begin
+          early_desc_reads++;
+          if (read_layer != current_layer + 1) fail("descriptor read two layers ahead");
+          if (exp_mbufs.size() > 0 && exp_mbufs[0].layer == current_layer)
+            fail("next descriptor read before the current layer's masks were requested");
+        end
+        if (read_layer < 0 || read_layer >= int'(num_layers)) begin
           fail("descriptor read past the chain");
         end else begin
-          if (read_req[0].addr != desc_addr[current_layer] || read_req[0].beats != 8) begin
+          if (read_req[0].addr != desc_addr[read_layer] || read_req[0].beats != 8) begin
             fail($sformatf(
                  "descriptor read %08h/%0d, expected %08h/8",
                  read_req[0].addr,
                  read_req[0].beats,
-                 desc_addr[current_layer]
+                 desc_addr[read_layer]
                  ));
           end
         end
@@ -919,11 +948,13 @@ module tb_seq;
         cfg_strobed = 1'b0;
       end
 
-      // The settings strobe comes once per checked layer, with every field in place
+      // The settings strobe comes once per checked layer, with every field in place, and only
+      // after the previous layer has completed
       if (cfg_load) begin
         checks++;
         cfg_loads++;
         if (cfg_strobed) fail("second settings strobe for one descriptor");
+        if (read_layer != current_layer) fail("settings strobe before the previous layer ended");
         if (current_layer >= 0 && current_layer < int'(num_layers)) check_cfg(current_layer);
         cfg_strobed = 1'b1;
       end
@@ -936,7 +967,7 @@ module tb_seq;
         end else begin
           exp_read_t e;
           e = exp_reads.pop_front();
-          if (e.layer != current_layer || e.addr != read_req[1].addr || e.beats != read_req[1].beats) begin
+          if (e.layer != read_layer || e.addr != read_req[1].addr || e.beats != read_req[1].beats) begin
             fail($sformatf(
                  "row pointer read %08h/%0d, expected %08h/%0d of layer %0d",
                  read_req[1].addr,
@@ -946,11 +977,6 @@ module tb_seq;
                  e.layer
                  ));
           end
-        end
-        if (!cfg_strobed) fail("row pointer read before the settings strobe");
-        if (!cfg_checked) begin
-          check_cfg(current_layer);
-          cfg_checked = 1'b1;
         end
         for (int b = 0; b < int'(read_req[1].beats); b++) begin
           beat_entry_t e;
@@ -1055,7 +1081,8 @@ module tb_seq;
         slot_alloc_index[next_slot] = alloc_fired;
         slot_items[next_slot] = 0;
         slot_items_needed[next_slot] = n_ib(current_layer);
-        slot_free_at[next_slot] = cycle + $urandom_range(5, 60) + (chance(3) ? 800 : 0);
+        slot_free_at[next_slot] = cycle + $urandom_range(5, 60) + (chance(3) ? 800 : 0)
+            + (inject_kind >= InjectWriteOverPending ? 400 : 0);
         alloc_slot_of[alloc_fired] = next_slot;
         alloc_fired++;
         next_slot = (next_slot + 1) % NumContexts;
@@ -1151,6 +1178,8 @@ module tb_seq;
           if (exp_wcmds[g].size() > 0 && exp_wcmds[g][0].layer == current_layer)
             fail("layer done with weight commands left");
         end
+        // The current configuration still holds the completed layer
+        check_cfg(current_layer);
         layers_completed++;
         current_layer++;
         layer_tile_count = 0;
@@ -1228,6 +1257,21 @@ module tb_seq;
           exp_end_code = ErrAborted;
           exp_end_addr = 0;
           inject_armed = 1'b0;
+        end else if (inject_kind >= InjectWriteOverPending && dut.pend_valid_q) begin
+          // The current layer's own error wins over the held one
+          if (inject_kind == InjectWriteOverPending) begin
+            dma_error <= 1'b1;
+            dma_error_write <= 1'b1;
+            dma_error_addr <= 32'h00C0_FFF0;
+            exp_end_code = ErrAxiWrite;
+            exp_end_addr = 32'h00C0_FFF0;
+          end else begin
+            abort <= 1'b1;
+            exp_end_code = ErrAborted;
+            exp_end_addr = 0;
+          end
+          if (layer_done || current_layer != 0) fail("pending error after the first layer ended");
+          inject_armed = 1'b0;
         end
       end else begin
         abort <= 1'b0;
@@ -1258,6 +1302,7 @@ module tb_seq;
       exp_end_code = ErrAxiRead;
     end
     current_layer = 0;
+    read_layer = -1;
     chain_running = 1'b1;
     chain_ended = 1'b0;
     saw_flush = 1'b0;
@@ -1321,6 +1366,10 @@ module tb_seq;
     dma_error = 1'b0;
     dma_error_write = 1'b0;
     dma_error_addr = '0;
+    held_error = 1'b0;
+    held_error_addr = '0;
+    early_desc_reads = 0;
+    held_errors_injected = 0;
     read_req_ready = '0;
     read_valid = '0;
     read_last = 1'b0;
@@ -1562,6 +1611,42 @@ module tb_seq;
       end
     end
 
+    // The same faults in the second layer's tables, found while the first layer drains
+    for (int fault = 1; fault <= 2; fault++) begin
+      for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+        num_layers = 2;
+        sh = random_shape(1);
+        set_layer(0, sh, 1'b0);
+        place_layer(0, 1, 0);
+        sh = random_shape(1);
+        sh.cout = 10'($urandom_range(33, 200));
+        sh.last = 1'b1;
+        set_layer(1, sh, 1'b0);
+        place_layer(1, 1, fault);
+        run_chain($sformatf("next layer table fault %0d", fault), InjectNone, 70, 1'b0);
+        expect_true(exp_end_code == ErrMaskTable && exp_end_layer == 1, "next table fault planned");
+        expect_true(current_layer == 1, "first layer completed before the next layer's table fault");
+      end
+    end
+
+    // A write error or an abort of the first layer while the second holds a table fault or a
+    // failed descriptor check
+    for (int kind = InjectWriteOverPending; kind <= InjectAbortOverPending; kind++) begin
+      for (int fault = 0; fault <= 1; fault++) begin
+        num_layers = 2;
+        sh = random_shape(1);
+        set_layer(0, sh, 1'b0);
+        place_layer(0, 1, 0);
+        sh = random_shape(1);
+        sh.cout = 10'($urandom_range(33, 200));
+        sh.last = 1'b1;
+        set_layer(1, sh, 1'b0);
+        if (fault == 1) desc[1][2][31:16] = 16'd0;
+        place_layer(1, 1, fault == 0 ? 1 : 0);
+        run_chain($sformatf("current error over pending %0d/%0d", kind, fault), kind, 70, 1'b0);
+      end
+    end
+
     // Flushes: AXI read and write errors and aborts in the middle of a layer
     for (int kind = InjectAxiRead; kind <= InjectAbort; kind++) begin
       for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
@@ -1596,6 +1681,9 @@ module tb_seq;
 
     if (cfg_loads < layers_completed)
       fail($sformatf("%0d settings strobes for %0d layers", cfg_loads, layers_completed));
+    if (early_desc_reads == 0) fail("no descriptor was read while a layer drained");
+    $display("  %0d descriptors read while the previous layer drained, %0d held read errors",
+             early_desc_reads, held_errors_injected);
     if (errors == 0 && layers_completed > 0) begin
       $display("PASS tb_seq: %0d checks, %0d layers, %0d tiles (%0d resident, %0d streamed layers)",
                checks, layers_completed, ref_tiles_total, ref_resident_layers, ref_streamed_layers);
