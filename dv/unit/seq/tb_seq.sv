@@ -71,55 +71,55 @@ module tb_seq;
   logic [NumGroups-1:0] group_idle;
 
   esn_seq dut (
-      .clk_i                   (clk),
-      .rst_ni                  (rst_n),
-      .regs_seq_start_i        (start),
-      .regs_seq_abort_i        (abort),
-      .regs_seq_chain_base_i   (chain_base),
-      .seq_regs_busy_o         (busy),
-      .seq_regs_flushing_o     (flushing),
-      .seq_regs_done_o         (done),
-      .seq_regs_error_o        (error),
-      .seq_regs_error_code_o   (error_code),
-      .seq_regs_error_addr_o   (error_addr),
-      .seq_regs_layer_done_o   (layer_done),
-      .seq_dma_flush_o         (dma_flush),
-      .dma_seq_idle_i          (dma_idle),
-      .dma_seq_writes_pending_i(dma_writes_pending),
-      .dma_seq_error_i         (dma_error),
-      .dma_seq_error_write_i   (dma_error_write),
-      .dma_seq_error_addr_i    (dma_error_addr),
-      .seq_dma_read_held_o     (read_held),
-      .dma_seq_held_error_i    (held_error),
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .regs_seq_start_i         (start),
+      .regs_seq_abort_i         (abort),
+      .regs_seq_chain_base_i    (chain_base),
+      .seq_regs_busy_o          (busy),
+      .seq_regs_flushing_o      (flushing),
+      .seq_regs_done_o          (done),
+      .seq_regs_error_o         (error),
+      .seq_regs_error_code_o    (error_code),
+      .seq_regs_error_addr_o    (error_addr),
+      .seq_regs_layer_done_o    (layer_done),
+      .seq_dma_flush_o          (dma_flush),
+      .dma_seq_idle_i           (dma_idle),
+      .dma_seq_writes_pending_i (dma_writes_pending),
+      .dma_seq_error_i          (dma_error),
+      .dma_seq_error_write_i    (dma_error_write),
+      .dma_seq_error_addr_i     (dma_error_addr),
+      .seq_dma_read_held_o      (read_held),
+      .dma_seq_held_error_i     (held_error),
       .dma_seq_held_error_addr_i(held_error_addr),
-      .seq_all_clear_o         (all_clear),
-      .seq_all_cfg_o           (cfg),
-      .seq_all_cfg_load_o      (cfg_load),
-      .seq_dma_read_req_valid_o(read_req_valid),
-      .dma_seq_read_req_ready_i(read_req_ready),
-      .seq_dma_read_req_o      (read_req),
-      .dma_seq_read_valid_i    (read_valid),
-      .dma_seq_read_last_i     (read_last),
-      .dma_seq_read_data_i     (read_data),
-      .seq_mbuf_load_valid_o   (mbuf_valid),
-      .mbuf_seq_load_ready_i   (mbuf_ready),
-      .seq_mbuf_load_o         (mbuf_load),
-      .mbuf_seq_load_done_i    (mbuf_done),
-      .seq_sbuf_load_valid_o   (sbuf_valid),
-      .sbuf_seq_load_ready_i   (sbuf_ready),
-      .seq_sbuf_load_o         (sbuf_load),
-      .sbuf_seq_idle_i         (sbuf_idle),
-      .seq_wfetch_cmd_valid_o  (wcmd_valid),
-      .wfetch_seq_cmd_ready_i  (wcmd_ready),
-      .seq_wfetch_cmd_o        (wcmd),
-      .wfetch_seq_idle_i       (wfetch_idle),
-      .seq_sched_alloc_valid_o (alloc_valid),
-      .sched_seq_alloc_ready_i (alloc_ready),
-      .seq_sched_alloc_job_o   (alloc_job),
-      .sched_seq_alloc_slot_i  (alloc_slot),
-      .sched_seq_tile_busy_i   (tile_busy),
-      .sched_seq_idle_i        (sched_idle),
-      .group_seq_idle_i        (group_idle)
+      .seq_all_clear_o          (all_clear),
+      .seq_all_cfg_o            (cfg),
+      .seq_all_cfg_load_o       (cfg_load),
+      .seq_dma_read_req_valid_o (read_req_valid),
+      .dma_seq_read_req_ready_i (read_req_ready),
+      .seq_dma_read_req_o       (read_req),
+      .dma_seq_read_valid_i     (read_valid),
+      .dma_seq_read_last_i      (read_last),
+      .dma_seq_read_data_i      (read_data),
+      .seq_mbuf_load_valid_o    (mbuf_valid),
+      .mbuf_seq_load_ready_i    (mbuf_ready),
+      .seq_mbuf_load_o          (mbuf_load),
+      .mbuf_seq_load_done_i     (mbuf_done),
+      .seq_sbuf_load_valid_o    (sbuf_valid),
+      .sbuf_seq_load_ready_i    (sbuf_ready),
+      .seq_sbuf_load_o          (sbuf_load),
+      .sbuf_seq_idle_i          (sbuf_idle),
+      .seq_wfetch_cmd_valid_o   (wcmd_valid),
+      .wfetch_seq_cmd_ready_i   (wcmd_ready),
+      .seq_wfetch_cmd_o         (wcmd),
+      .wfetch_seq_idle_i        (wfetch_idle),
+      .seq_sched_alloc_valid_o  (alloc_valid),
+      .sched_seq_alloc_ready_i  (alloc_ready),
+      .seq_sched_alloc_job_o    (alloc_job),
+      .sched_seq_alloc_slot_i   (alloc_slot),
+      .sched_seq_tile_busy_i    (tile_busy),
+      .sched_seq_idle_i         (sched_idle),
+      .group_seq_idle_i         (group_idle)
   );
 
   esn_bind u_bind ();
@@ -690,6 +690,7 @@ module tb_seq;
   int unsigned inject_kind;
   int unsigned inject_after;
   logic inject_armed;
+  logic inject_optional;
   logic expect_quiet;
 
   // DMA read path
@@ -1081,8 +1082,8 @@ module tb_seq;
         slot_alloc_index[next_slot] = alloc_fired;
         slot_items[next_slot] = 0;
         slot_items_needed[next_slot] = n_ib(current_layer);
-        slot_free_at[next_slot] = cycle + $urandom_range(5, 60) + (chance(3) ? 800 : 0)
-            + (inject_kind >= InjectWriteOverPending ? 400 : 0);
+        slot_free_at[next_slot] = cycle + $urandom_range(5, 60) + (chance(3) ? 800 : 0) +
+            (inject_kind >= InjectWriteOverPending ? 400 : 0);
         alloc_slot_of[alloc_fired] = next_slot;
         alloc_fired++;
         next_slot = (next_slot + 1) % NumContexts;
@@ -1320,7 +1321,7 @@ module tb_seq;
     while (!chain_ended) @(negedge clk);
     @(negedge clk);
     expect_true(!busy, {name, ": busy after the end of the chain"});
-    expect_true(!inject_armed, {name, ": the fault was never injected"});
+    if (!inject_optional) expect_true(!inject_armed, {name, ": the fault was never injected"});
     if (exp_end_code >= ErrMaskTable) begin
       expect_true(saw_flush && saw_clear, {name, ": flush and clear missing"});
     end else begin
@@ -1351,6 +1352,7 @@ module tb_seq;
     errors = 0;
     checks = 0;
     cycle = 0;
+    inject_optional = 1'b0;
     next_free_addr = 32'h0001_0000;
     ref_tiles_total = 0;
     ref_streamed_layers = 0;
@@ -1625,25 +1627,39 @@ module tb_seq;
         place_layer(1, 1, fault);
         run_chain($sformatf("next layer table fault %0d", fault), InjectNone, 70, 1'b0);
         expect_true(exp_end_code == ErrMaskTable && exp_end_layer == 1, "next table fault planned");
-        expect_true(current_layer == 1, "first layer completed before the next layer's table fault");
+        expect_true(current_layer == 1,
+                    "first layer completed before the next layer's table fault");
       end
     end
 
     // A write error or an abort of the first layer while the second holds a table fault or a
     // failed descriptor check
+    // A short first layer can end before the held error appears, which is a plain chain with a
+    // failing second layer, so each case is drawn again until the error is injected over it
     for (int kind = InjectWriteOverPending; kind <= InjectAbortOverPending; kind++) begin
       for (int fault = 0; fault <= 1; fault++) begin
-        num_layers = 2;
-        sh = random_shape(1);
-        set_layer(0, sh, 1'b0);
-        place_layer(0, 1, 0);
-        sh = random_shape(1);
-        sh.cout = 10'($urandom_range(33, 200));
-        sh.last = 1'b1;
-        set_layer(1, sh, 1'b0);
-        if (fault == 1) desc[1][2][31:16] = 16'd0;
-        place_layer(1, 1, fault == 0 ? 1 : 0);
-        run_chain($sformatf("current error over pending %0d/%0d", kind, fault), kind, 70, 1'b0);
+        int unsigned attempts;
+        attempts = 0;
+        inject_optional = 1'b1;
+        do begin
+          num_layers = 2;
+          sh = random_shape(1);
+          set_layer(0, sh, 1'b0);
+          place_layer(0, 1, 0);
+          sh = random_shape(1);
+          sh.cout = 10'($urandom_range(33, 200));
+          sh.last = 1'b1;
+          set_layer(1, sh, 1'b0);
+          if (fault == 1) desc[1][2][31:16] = 16'd0;
+          place_layer(1, 1, fault == 0 ? 1 : 0);
+          run_chain($sformatf("current error over pending %0d/%0d", kind, fault), kind, 70, 1'b0);
+          attempts++;
+        end while (inject_armed && attempts < 8);
+        inject_optional = 1'b0;
+        expect_true(
+            !inject_armed, $sformatf(
+            "current error over pending %0d/%0d: no held error in %0d chains", kind, fault, attempts
+            ));
       end
     end
 
@@ -1685,9 +1701,10 @@ module tb_seq;
     $display("  %0d descriptors read while the previous layer drained, %0d held read errors",
              early_desc_reads, held_errors_injected);
     if (errors == 0 && layers_completed > 0) begin
-      $display("PASS tb_seq: seed %0d, %0d checks, %0d layers, %0d tiles (%0d resident, %0d streamed layers)",
-               seed_value, checks, layers_completed, ref_tiles_total, ref_resident_layers,
-               ref_streamed_layers);
+      $display(
+          "PASS tb_seq: seed %0d, %0d checks, %0d layers, %0d tiles (%0d resident, %0d streamed layers)",
+          seed_value, checks, layers_completed, ref_tiles_total, ref_resident_layers,
+          ref_streamed_layers);
       $finish;
     end else begin
       $display("FAIL tb_seq: %0d errors in %0d checks", errors, checks);
