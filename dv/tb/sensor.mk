@@ -49,22 +49,8 @@ TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sens
   sensor_class_read_error
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
-# Known failures, one reason each:
-#   sensor_scan_error     RES_LAYERS_DONE after the flush from idle reads the live LAYERS_DONE of
-#                         the chain before, where the interface says the flush ends with no layer
-#                         done
-#   sensor_result_race    a chain end in the cycle of a RESULT clear: RESULT and OVERRUN, and
-#                         RES_CHAINS read in the end cycle, differ from the interface's outcome
-#   sensor_counters_live  BIN_EVENTS, BIN_BACKWARD and BIN_STATUS read while the stream runs lag
-#                         the model by one word
-#   sensor_idle_close     the block bins a word taken in the closing cycle of the idle timeout
-#                         into a new window, where the interface keeps it in the closing one
-#   sensor_idle_edges     the window of inference 5 holds words that the model places in the
-#                         next one
-#   sensor_class_error    one class word is sent from the count beat answered with SLVERR, where
-#                         the interface allows no word of an errored beat
-TB_SENSOR_KNOWN_FAIL := sensor_scan_error sensor_result_race sensor_counters_live \
-  sensor_idle_close sensor_idle_edges sensor_class_error
+# Known failures, one reason each (none at present)
+TB_SENSOR_KNOWN_FAIL :=
 
 SENSOR_CHAIN := h=16 w=16 cin=2 cout=10 k=3 t=2 cls=1
 SENSOR_DEEP := h=24 w=20 cin=2 cout=16 k=5 s=2 t=4 wi=6 wo=3; cout=24 k=3; cout=12 k=1 cls=1

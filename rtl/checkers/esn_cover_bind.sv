@@ -6,7 +6,7 @@ module esn_cover_bind;
       .rst_ni          (rst_ni),
       .seq_state_i     (u_seq.state_q),
       .cfg_i           (seq_all_cfg),
-      .layer_start_i   (u_seq.seq_tiler_start),
+      .layer_start_i   (seq_all_cfg_load),
       .layer_end_i     (seq_regs_layer_done),
       .flush_start_i   (u_seq.flush_start),
       .flush_code_i    (u_seq.flush_code),
