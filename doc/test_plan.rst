@@ -453,28 +453,11 @@ tests, and 7.8 minutes for 16 of them at a load average of about 20.
 ``sensor_backpressure`` (163,000 cycles) is the longest test.
 ``make test-sensor-long`` took 9.9 minutes, most of it in ``sensor_many``.
 
-The result registers are not yet in the ``esn_sensor`` RTL of this branch, so
-every sensor test fails at its first chain end, where the reads of 0x140 to
-0x17F answer with ``pslverr`` and ``RES_CHAINS`` reads zero. All of them are
-listed in ``TB_SENSOR_KNOWN_FAIL`` for that reason. The plusarg
-``+results=0`` leaves the result registers unread, so that the rest of a
-test can be run against the RTL of this branch. Run that way,
-``sensor_enable_running``, ``sensor_scan_error_running``,
-``sensor_class_error`` and ``sensor_abort_scan`` passed. ``sensor_idle_edges``
-and ``sensor_idle_close`` failed on the words around the closing cycle of the
-idle timeout (see the known failures in ``dv/tb/sensor.mk``), and
-``sensor_counters_live`` failed once on a read taken before a waiting word
-had been judged. The testbench now waits 16 cycles more before it looks for
-a held word, and that change has not been run yet.
-
-On this design the sensor testbench was built once more for the header and
-class read-back tests, and six tests were run with ``JOBS=2``:
-``sensor_header``, ``sensor_class_read_error``, ``sensor_smoke``,
-``sensor_reset`` and ``sensor_abort_class`` passed, and ``sensor_class_error``
-failed on the class word of its errored beat (listed in
-``TB_SENSOR_KNOWN_FAIL``). In ``sensor_class_read_error`` two words of the
-first beat went out before the error on the second. The whole of ``make
-test-sensor`` and ``make test-sensor-long`` was not run on this design.
+On the merged design ``make test-sensor`` passed all 26 tests, including the
+six that had failed on the rules of the result registers, the idle close and
+the class words of an errored beat, so ``TB_SENSOR_KNOWN_FAIL`` is empty. In
+``sensor_class_read_error`` two words of the first beat go out before the
+error on the second. ``make test-sensor-long`` was not run on this design.
 
 ============================  ======================================  ==========================
 Item                          Test and what it checks                 Make target
@@ -565,8 +548,7 @@ Read error on the class       ``sensor_class_error``: SLVERR on the   ``make tes
 counts                        first count beat. ``AXI_READ`` at that
                               burst, every layer counted, memory as
                               the model wrote it, no ``tlast`` and
-                              no class word (a known failure: one
-                              word of the errored beat is sent);
+                              no class word;
                               ``sensor_class_read_error``: the same
                               on the second beat of ten counts, with
                               no class backpressure, and at most the

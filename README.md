@@ -148,19 +148,18 @@ exactly one class; the fractions below are over all eight SPUs, as printed by
 | Bundles carrying part of a split event | 0.189 | 0.685 |
 
 The same layer over spike sparsity, from `make test-sparsity`, for
-information (0.5 of the output lanes retained in every case). The table was
-measured before the bundle, start-up, drain and fetch changes and has not been
-measured again, apart from the 99% row (20,646 cycles and an SPU utilization
-of 0.585 with the fetch changes alone):
+information (0.5 of the output lanes retained in every case), on the present
+design:
 
 | Spike sparsity | ADDS / (512 x CYCLES) | SPU utilization | Events per cycle per SPU | Cycles |
 |---|---|---|---|---|
-| 50% | 0.360 | 0.962 | 0.719 | 97,851 |
-| 90% | 0.319 | 0.830 | 1.823 | 22,065 |
-| 95% | 0.171 | 0.715 | 1.152 | 20,722 |
-| 99% | 0.034 | 0.610 | 0.261 | 20,657 |
+| 50% | 0.473 | 0.951 | 0.946 | 74,546 |
+| 90% | 0.343 | 0.823 | 1.963 | 20,613 |
+| 95% | 0.174 | 0.697 | 1.171 | 20,504 |
+| 99% | 0.034 | 0.587 | 0.265 | 20,452 |
 
-At 95% and 99% sparsity the pair change takes 17% and 44% of SPU cycles.
+At 95% and 99% sparsity the pair change takes 17% and 42% of SPU cycles, and
+at 50% the launch is held by the accumulator in 63% of them.
 
 `make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
 OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
@@ -169,8 +168,12 @@ endpoints grouped by start and end register and the worst hold slack at the
 fast corner (BC). `make synth-<module>` runs one module, for example
 `make synth-esn_mem` for the whole design. A group and the tops are
 synthesized hierarchically, with each unit and parameter set mapped once, and
-timed flat. The binner's modules and `esn_sensor` are read with
-`rtl/esn_sensor.f` in place of `rtl/esn_mem.f`. `syn/` holds the flow
+timed flat. The group and SPU numbers are input ports tied at the
+instantiation, so the eight SPUs and the four groups share one module each.
+The binner's modules and `esn_sensor` are read with `rtl/esn_sensor.f` in
+place of `rtl/esn_mem.f`. `make synth-esn_sensor` synthesizes the sensor top
+with `esn_group` as a black box, and `syn/assemble.py` fills it with the group
+module of the `esn_mem` netlist before timing. `syn/` holds the flow
 configuration, the constraints and the report scripts. The slack is taken
 after synthesis with the drivers sized as the floorplan step would size them,
 and with no wires. `make pnr-<block>` takes one block from floorplan to the
@@ -184,9 +187,9 @@ slack at both corners and routing violations (`syn/pnr_report.py`).
 | `esn_commit` | 25,200 | 4 | +822 ps (hold -80 ps at BC) | `make synth-esn_commit` |
 | `esn_gap_encoder` | 69,989 | 0 | +1 ps | `make synth-esn_gap_encoder` |
 | `esn_binner` | 50,950 | 8 | +147 ps | `make synth-esn_binner` |
-| `esn_group` | not run | | | `make synth-esn_group` |
-| `esn_mem` | did not finish (1 h 52 min) | | | `make synth-esn_mem` |
-| `esn_sensor` | not run | | | `make synth-esn_sensor` |
+| `esn_group` | 788,747 | 331 | -1,729 ps (hold -80 ps at BC) | `syn/timing.tcl` run by hand on the group module of the `make synth-esn_mem` netlist |
+| `esn_mem` | 3,373,350 | 1,384 | not timed (the timing step needs more than 16 GB) | `make synth-esn_mem` |
+| `esn_sensor` | 3,421,264 | 1,392 | not timed | `make synth-esn_sensor` (synthesis and assembly only) |
 
 The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
 its 585 failing endpoints were in the fetch unit. The row dispatcher picked
@@ -206,20 +209,18 @@ the fire stage is the worst path left.
 
 | Item | Reason |
 |---|---|
-| Target-layer throughput is 34.2% of peak against 35% | The figure is from `make test-top` (test `perf_target`, 20,626 cycles); the requirement needs about 20,050 cycles. Three changes were measured on their own with `make tb-perf_target` before they were merged. Bundles now draw from the first five queue entries, split an event that does not fit whole and pass over an event whose sub-bank is held, which took the figure from 31.9% to 33.5% and the launch's held cycles from 18.5% to 9.5% of SPU cycles. Reading the first window's directory and the first pass's weights right after the descriptor checks moved the first add from 1,306 to 1,222 cycles after START (32.2%); the start is now bound by the masks, which still arrive after the row pointer tables. Queuing final membranes in a RAM and writing them in requests of up to 64 beats took the drain from 2,332 to 2,241 cycles (32.0%); the drain is bound by the 2,048 membrane beats of the last tile on the 128-bit write channel, because no output row is final before the timestep's last pair. `perf_target` fails and is listed in `TB_KNOWN_FAIL`. |
-| The next layer is not read while a layer drains | The descriptor, tables, masks and resident weights of the next layer are still read only after the current layer's last write response, so a chain of two target layers spends 3,585 cycles between the first layer's last add and the second's first add (`make tb-perf_chain`, long list). `doc/interface.rst` allows these reads to come early and says how their errors are held; the two layer configurations and the held error are not built. |
-| `make test-top-long` and `make test-sensor-long` were not run on this design | Their last full runs passed 17 and 3 tests and took 11 and 10 minutes with `JOBS=2` on a shared machine, before the bundle, fetch, start-up, drain and result register changes. The long list now also holds `perf_chain` and `top_ring_private`. |
-| Five `esn_sensor` tests fail | They are listed in `TB_SENSOR_KNOWN_FAIL`. `sensor_scan_error`: after a scan's write error flushes the block from idle, `RES_LAYERS_DONE` reads the `LAYERS_DONE` of the chain before, where the interface says that flush ends with no layer done. `sensor_result_race`: a chain end in the cycle of a `RESULT` clear gives other `RESULT`, `OVERRUN` and `RES_CHAINS` values than the interface states. `sensor_counters_live`: `BIN_EVENTS`, `BIN_BACKWARD` and `BIN_STATUS` read while the stream runs lag the model by one word. `sensor_idle_close`: the block bins a word taken in the closing cycle of the idle timeout into a new window, where the interface keeps it in the closing one. `sensor_idle_edges`: inference 5 holds words that the model places in the next window, not yet explained. The binner model states the exact closing cycle, so the four cycles of slack are gone. |
-| `tb_binner` does not see a stalled class consumer for long | It toggles enable, flush and the class stream's ready at random, but no run holds `tready` low for more than a few hundred cycles. |
+| Target-layer throughput is 34.2% of peak against 35% | The figure is from `make test-top` (test `perf_target`, 20,626 cycles); the requirement needs about 20,050 cycles. `perf_target` fails and is listed in `TB_KNOWN_FAIL`. Two rounds of changes were measured. The first (bundles that split events and pass over held sub-banks, the first window's directory and weights read right after the descriptor checks, final membranes queued and written in runs of up to 64 beats) took the figure from 31.9% to 34.2%. The second cut the layer's last tile short (the greedy last tile split into its first three quarters and a tile of the rest) so that less is left to write after the last add. On that build `make tb-perf_target` gave 0.309 (22,727 cycles): the drain fell from 2,344 to 653 cycles, but pair changes rose from 4.0% to 7.5% and cycles with no window item from 16.7% to 20.7% of SPU cycles, because every tile pays its pair changes and window loads for every context whatever its height. The split was therefore not merged, and the tiles stay greedy. Holding weight grants for a cycle after a control grant and accepting the next write request in the last beat moved the first add from 1,222 to 1,206 cycles and the drain from 653 to 633 on that build, too little to matter, and were not merged. The start is bound by the first tile's masks, whose 128 beats take from cycle 578 to 1,230; the mask loader's request pacing holds them, which was not investigated. The drain is bound by the 2,048 membrane beats of the last tile, because no output row is final before the last timestep's last pair. |
+| Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,141 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list, on the merged design). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level only the row pointer case of `top_next_read_err` goes through the held path, and no top-level test fails the current layer while a next-layer error is held (`unit-seq` does both). |
+| The long lists were not run on the merged design | `make test-top-long` passed all 19 tests in 23 minutes with `JOBS=2` on a loaded machine, on the design before the binner, sequencer, synthesis and formal changes were merged. `make test-sensor-long` was not run. |
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
-| Class words from a count beat answered with an error | `sensor_class_error` saw the block send one class word taken from the read-back beat that was answered with `SLVERR`. The interface does not say whether such data may be sent, and the test matches only because the test memory returns the stored data with the error. |
-| Mutant equivalence is proved with Yosys's equivalence passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` runs `equiv_make`, `equiv_simple` and `equiv_status -assert` on the mutated module and the original instead, with the flops as cut points, which takes seconds. A fault that only an unreachable state shows cannot be proved this way, and a module with large RAM models (the accumulator lanes) does not finish within the limit. |
-| Four mutants survive and eight have not run | m73 (`esn_im2col`, the output column compared with `<=` instead of `<` against the output width) survives `unit-spu`; the decoders drop positions that cannot map before they reach im2col, so the changed bound may never be reached there, but no proof or test shows it. m52 (`esn_sbuf_ring`, a narrower cast that the subtraction widens again) looks equivalent, but its proof did not finish in 20 minutes. m103 and m104 change the class stream of `esn_binner`, and they were run before `tb_binner` began to drive that stream. The eight rows in `esn_group`, `esn_core`, `esn_mem` and `esn_sensor` need a top-level testbench build each and have not run. These rows are outside `mutants-ci`, which passed its other 85 rows on this design. |
-| Some testbench checks are weaker than they look | The top-level read check ignores reads outside every structure the scenario allocated. `tb_commit` fails on seeds 4, 5 and 8 and `tb_seq` on seeds 4 to 10 at time zero, because the former checks while its reset is low and the latter starts with reset high (the default seeds pass). The neuron, scheduler, register, sequencer and commit testbenches take their stimulus from a compile-time seed, so `SEED` changes only the random initial state there. |
-| `make formal` proves one of its six properties | Invariant 3 (a psum lane is touched only with its mask bit set) is proved by k-induction at depth 20. The accumulator sums (invariant 1c), the launch's tracked item and handshake (1a) and the commit order (invariant 2) did not finish within their limits, and the mask filter's proof (1b) ends in a counterexample where a tile's events start two cycles after its last entry, earlier than an SPU ever sends them. `make formal` therefore fails and is not in CI; it took 30 minutes with `JOBS=2` on a loaded machine. The results and the assumptions of each part are in `doc/test_plan.rst`. |
-| `make coverage` has not completed | Its top-level builds with coverage ran out of memory on a shared machine. From the unit testbenches alone, `esn_wfetch`, `esn_mask_filter`, `esn_commit`, `esn_gap_row_encoder` and the binner's registers, scan, sets and class units are below 90% of lines, and seven units are compiled only by the top-level testbenches. The functional cover points of both tops are counted by `make test`; 33 points have no hit because the tests that should reach them (kernel 3, 5 and 7 matrices, T from 9 to 31, an abort and a reset aimed at every sequencer state, a read error on the class read-back) are in the long list or not written, and `error.AxiWrite.Idle` is reached only by the failing `sensor_scan_error`. |
-| No top is synthesized | `make synth-esn_mem` and `make synth-esn_sensor` now synthesize hierarchically (`syn/canonicalize.tcl`), with every instance of a unit and parameter set mapped once, but the one `esn_mem` run was still in technology mapping after 1 h 52 min with one job on a loaded machine, and `esn_sensor` did not start. No path between units has been timed. Each unit of a group has been timed on its own. |
-| `make pnr-esn_commit` has not finished | The layout of `esn_commit` (25,200 cells, 4 macros) reached global routing with setup slack +130 ps after clock tree synthesis and hold slack -33 ps at the fast corner while the router's repair ran. Every failing hold endpoint is a port that feeds a flop directly: the 20 ps minimum input delay counts from the ideal clock edge, while the flops see about 250 ps of clock insertion delay. Layouts of `esn_group` (about 0.9 M cells), `esn_mem` and `esn_sensor` (about 3.7 M cells each) do not fit a 24 GB machine and were not run. The gate-level checks were not run. |
-| `make lint elab test` is above its aim of 10 minutes | On a clean clone with an empty HOME and no other load, `.ci/run` took 4 minutes for `make lint elab` and 15 min 29 s for `make test` (99 min of CPU time); the critical path is the two top-level testbench builds. |
-| Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.034 of the peak (`make tb-perf_sparsity_99`, 20,646 cycles). Taking the next item while the current one drains cut the pair change from 44% to 41.5% of SPU cycles, but 40% of SPU cycles now pass with no window item ready, and SPU utilization there fell from 0.610 to 0.585. |
+| Mutant equivalence is proved with Yosys's passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` tries three cheaper proofs instead: a harness in `dv/mutants/proofs/<row>.sv` that assumes the callers' contract and must prove on both the original and the mutated sources, identical netlists after constant folding, and `equiv_make`, `equiv_simple` and `equiv_status -assert` with the flops as cut points. A fault that only an unreachable state shows cannot be proved by the last of these. |
+| Eight top-level mutants are not settled | m89 ran past the 2,400 s wall-clock limit (no kill: the testbench's default watchdog of 2,000,000 cycles is longer than the limit), m90 was stopped while it ran, and m91 to m94, m107 and m108 have not run. Each needs a top-level testbench build. m52 is proved equivalent (identical netlists) and m73 under the decoders' keep rule, which the SPU checker's `im2col_keeps_every_event` now asserts in every simulation; m103 and m104 are killed by `tb_binner`. All four are in `mutants-ci`. |
+| Some testbench checks are weaker than they look | The top-level read check fails a read outside every structure the scenario allocated and checks descriptor reads too, but it accepts any beat inside an allowed structure. The `esn_sensor` testbench has no read check. Around a chain's end the abort tests accept either outcome within four cycles. Reset values other than `ID` come from the interface's table, since the header holds none. `tb_fetch` fails its floor "an item ended with private reads owed while the ring was full" on seeds 2, 3, 9 and 10 (nothing mismatches; the case is likely but not certain). |
+| `make formal` proves seven of its nine tasks | The mask filter, commit order (invariant 2), accumulator sums and gating (invariant 3) proofs and the three cover tasks pass. `launch_item` and `launch_handshake` (invariant 1a) did not finish in 600 s, with no counterexample within five steps of reset. `accum_lanes_sums` was proved at depth 3 in 897 s in a run of its own, and its limit is now 1,800 s; the whole target has not been run since. The last full run took 22 minutes with `JOBS=2` on a loaded machine, so the target is not in CI. The accumulator's issue stage is in no proof. |
+| `make coverage` has not completed | Both coverage builds now fit in memory (one at a time, C++ at `-O0`, about 40 minutes each on a loaded machine), but the tests run too slowly at `-O0` for a full run. A partial run (5 of the `esn_mem` tests, no `esn_sensor` test, 6 of 18 unit testbenches) left 20 units below 90% of lines; `doc/test_plan.rst` lists them with their lines, and only four groups of those lines are explained. Coverage is not in CI. |
+| Three required cover points have no hit | `abort.DescReq` and `error.Aborted.DescReq`: the descriptor read is accepted in the cycle after `START` when the memory is ready, and an `ABORT` written over APB lands three cycles after `START` at the earliest, so a test would have to hold the read address in the test memory, which none does. `reset.Class`: no test resets `esn_sensor` during the class read-back. All three are marked known in `dv/cover/cover_points.tsv`. |
+| No top is timed | `make synth-esn_mem` now finishes: Yosys ran 1 h 15 min with a 1.76 GB peak and gave 3,373,350 cells and 1,384 RAM macros. Loading the netlist into OpenROAD took 8.2 GB, and the timing step passed 16 GB in the resizer and was stopped, as was a run without driver sizing at 12 GB. `make synth-esn_sensor` was run as far as its netlist (3,421,264 cells, 1,392 macros). One group module of the `esn_mem` netlist, timed by hand with `syn/timing.tcl`, fails by 1,729 ps at WC (TNS -300,495 ps over 515 endpoints) with hold at -80 ps at BC. 317 of those endpoints are behind one inverter in `esn_neuron` that drives 299 loads from `stage_valid_q[3]` (the membrane writer's entry RAM write enables and run counters) and want their own or duplicated flops, and 198 are in the accumulator at -35 ps (the weight-set select before the lane RAM read mux). No path between the units of the group fails. Paths between the core's units have not been timed. |
+| `make pnr-esn_commit` has not finished | The second layout of `esn_commit` reached detailed routing. After global routing the worst setup slack was +106.6 ps at WC, and the repair there brought hold at BC from -90.6 ps to +0.007 ps with hold buffers on the ports that feed flops (the 20 ps minimum input delay counts from the ideal clock edge, the flops see 250 to 340 ps of insertion delay). Detailed routing was killed by the kernel's out-of-memory handler at about 8 GB, 20% of the way through, while other builds ran. Layouts of `esn_group` (0.79 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
+| `make lint elab test` is above its aim of 10 minutes | On a clean clone with an empty HOME, `make lint elab` and `make test` together took about 20 minutes and the whole `.ci/run` 34 min 36 s (with the four sparsity runs beside its last part). Most of `make test` goes into the two top-level testbench builds. |
+| Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.034 of the peak (`make tb-perf_sparsity_99`, 20,452 cycles). Pair changes take 42% of SPU cycles and 39% pass with no window item ready, and SPU utilization there is 0.587, against 0.610 before the item hand-over overlap. |
 | The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
