@@ -1283,6 +1283,21 @@ module tb_seq;
   // ---------------------------------------------------------------------
   // Test sequence
 
+  // Two layers whose second has a table fault or a zero channel count
+  task automatic plan_two_layers(int unsigned table_fault, logic zero_channels);
+    shape_t sh;
+    num_layers = 2;
+    sh = random_shape(1);
+    set_layer(0, sh, 1'b0);
+    place_layer(0, 1, 0);
+    sh = random_shape(1);
+    sh.cout = 10'($urandom_range(33, 200));
+    sh.last = 1'b1;
+    set_layer(1, sh, 1'b0);
+    if (zero_channels) desc[1][2][31:16] = 16'd0;
+    place_layer(1, 1, table_fault);
+  endtask
+
   task automatic run_chain(string name, int unsigned kind, int unsigned ready, logic garbage);
     int unsigned start_cycle;
     write_chain(garbage);
@@ -1616,15 +1631,7 @@ module tb_seq;
     // The same faults in the second layer's tables, found while the first layer drains
     for (int fault = 1; fault <= 2; fault++) begin
       for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
-        num_layers = 2;
-        sh = random_shape(1);
-        set_layer(0, sh, 1'b0);
-        place_layer(0, 1, 0);
-        sh = random_shape(1);
-        sh.cout = 10'($urandom_range(33, 200));
-        sh.last = 1'b1;
-        set_layer(1, sh, 1'b0);
-        place_layer(1, 1, fault);
+        plan_two_layers(fault, 1'b0);
         run_chain($sformatf("next layer table fault %0d", fault), InjectNone, 70, 1'b0);
         expect_true(exp_end_code == ErrMaskTable && exp_end_layer == 1, "next table fault planned");
         expect_true(current_layer == 1,
@@ -1642,16 +1649,7 @@ module tb_seq;
         attempts = 0;
         inject_optional = 1'b1;
         do begin
-          num_layers = 2;
-          sh = random_shape(1);
-          set_layer(0, sh, 1'b0);
-          place_layer(0, 1, 0);
-          sh = random_shape(1);
-          sh.cout = 10'($urandom_range(33, 200));
-          sh.last = 1'b1;
-          set_layer(1, sh, 1'b0);
-          if (fault == 1) desc[1][2][31:16] = 16'd0;
-          place_layer(1, 1, fault == 0 ? 1 : 0);
+          plan_two_layers(fault == 0 ? 1 : 0, fault == 1);
           run_chain($sformatf("current error over pending %0d/%0d", kind, fault), kind, 70, 1'b0);
           attempts++;
         end while (inject_armed && attempts < 8);
