@@ -216,9 +216,9 @@ module tb_binner;
   int unsigned frame_words_taken = 0;
 
   always @(posedge clk_i) begin
-    read_valid <= 1'b0;
+    read_valid   <= 1'b0;
     beat_errored <= 1'b0;
-    read_error <= beat_errored && read_valid;
+    read_error   <= beat_errored && read_valid;
     if (rst_ni && clear) begin
       read_addr.delete();
       read_beats.delete();
@@ -568,12 +568,12 @@ module tb_binner;
       int unsigned held;
       loaded = class_taken + (cls_tvalid ? 1 : 0);
       popped = (loaded == class_frame_words) ? class_frame_beats : loaded / 4;
-      held = class_requested - popped;
+      held   = class_requested - popped;
       if (class_requested < class_frame_beats && held + ClassRequestBeats <= ClassQueueBeats) begin
         if (held + ClassRequestBeats == ClassQueueBeats) class_owed_half_held++;
         if (!read_req_valid) begin
-          $error("class read request withheld with %0d beats held and %0d of %0d requested",
-                 held, class_requested, class_frame_beats);
+          $error("class read request withheld with %0d beats held and %0d of %0d requested", held,
+                 class_requested, class_frame_beats);
           errors++;
         end
       end
@@ -808,8 +808,11 @@ module tb_binner;
   task automatic class_error_window();
     error_window = 1'b1;
     error_frames = 0;
-    for (int cycle = 0; cycle < 100000 && (error_frames < ErrorFrames || chain_state != ChainIdle);
-         cycle++) begin
+    for (
+        int cycle = 0;
+        cycle < 100000 && (error_frames < ErrorFrames || chain_state != ChainIdle);
+        cycle++
+    ) begin
       @(negedge clk_i);
       if (chain_state == ChainIdle && !start_valid && !apb_start_request && error_frames < ErrorFrames)
         apb_start_request = 1'b1;
@@ -872,18 +875,27 @@ module tb_binner;
 
   always @(posedge clk_i) tb_cycle <= tb_cycle + 1;
 
-  task automatic restart_with_idle(int unsigned cycles);
-    bus.get(1);
+  // Disable and enable again, with the reference cleared as the enable clears the block
+  task automatic disable_binner();
     write_reg(RegCtrl, 0);
     expected.delete();
     ref_open = 1'b0;
-    write_reg(3, cycles);
+  endtask
+
+  task automatic enable_binner();
     write_reg(RegCtrl, 1);
     next_set = 1'b0;
     ref_events = 0;
     ref_backward = 0;
     ref_range = 0;
     toggles++;
+  endtask
+
+  task automatic restart_with_idle(int unsigned cycles);
+    bus.get(1);
+    disable_binner();
+    write_reg(3, cycles);
+    enable_binner();
     bus.put(1);
   endtask
 
@@ -1008,16 +1020,9 @@ module tb_binner;
           // Disable and enable: windows and full sets not yet started are dropped, and the
           // counters start again
           bus.get(1);
-          write_reg(RegCtrl, 0);
-          expected.delete();
-          ref_open = 1'b0;
+          disable_binner();
           repeat ($urandom_range(3000)) @(negedge clk_i);
-          write_reg(RegCtrl, 1);
-          next_set = 1'b0;
-          ref_events = 0;
-          ref_backward = 0;
-          ref_range = 0;
-          toggles++;
+          enable_binner();
           bus.put(1);
         end
         2: class_error_window();
@@ -1058,8 +1063,8 @@ module tb_binner;
     read_reg(4, counters[2]);
     if (counters[0] != '0 || (counters[1] & ~32'h0001_1F0F) != '0
         || (counters[2] & ~32'h0F1F_FFFF) != '0) begin
-      $error("reserved bits %h %h %h, expected zero", counters[0],
-             counters[1] & ~32'h0001_1F0F, counters[2] & ~32'h0F1F_FFFF);
+      $error("reserved bits %h %h %h, expected zero", counters[0], counters[1] & ~32'h0001_1F0F,
+             counters[2] & ~32'h0F1F_FFFF);
       errors++;
     end
     bus.put(1);
