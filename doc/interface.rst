@@ -86,7 +86,7 @@ Name                   Dir  Width  Meaning
 ``m_axi_rid_i``        in   4      ignored
 ``m_axi_rdata_i``      in   128
 ``m_axi_rresp_i``      in   2      SLVERR and DECERR are errors
-``m_axi_rlast_i``      in   1
+``m_axi_rlast_i``      in   1      ignored, bursts are counted from ``arlen``
 ``m_axi_rvalid_i``     in   1
 ``m_axi_rready_o``     out  1
 ``m_axi_awid_o``       out  4      always 0
@@ -97,7 +97,7 @@ Name                   Dir  Width  Meaning
 ``m_axi_awvalid_o``    out  1
 ``m_axi_awready_i``    in   1
 ``m_axi_wdata_o``      out  128
-``m_axi_wstrb_o``      out  16
+``m_axi_wstrb_o``      out  16     all ones except on row directory beats
 ``m_axi_wlast_o``      out  1
 ``m_axi_wvalid_o``     out  1
 ``m_axi_wready_i``     in   1
@@ -108,7 +108,8 @@ Name                   Dir  Width  Meaning
 =====================  ===  =====  ==============================================
 
 The AXI master uses one ID and expects read data in request order. No burst
-crosses a 4 KB boundary. Up to 16 read bursts are outstanding. ``AW`` is
+crosses a 4 KB boundary. Up to 16 read bursts and 16 write bursts are
+outstanding. ``AW`` is
 issued only once the burst's write data is buffered, and ``W`` may lead
 ``AW``. APB transfers take one wait state (``pready`` is high in the second
 access cycle).
@@ -181,40 +182,40 @@ Descriptor
 A descriptor is 32 words (128 bytes, 8 beats) at a 16-byte aligned address.
 Reserved bits must be written as zero and are ignored.
 
-====  =======  =====================  ============================================
-Word  Bits     Field                  Range
-====  =======  =====================  ============================================
-0     7:0      ``in_height``          1 to 128
-0     15:8     ``in_width``           1 to 128
-0     25:16    ``in_channels``        1 to 512
-1     9:0      ``out_channels``       1 to 512
-1     13:10    ``kernel``             1, 3, 5 or 7
-1     15:14    ``stride``             1 or 2
-1     18:16    ``pad``                0 to (kernel - 1) / 2
-1     24:19    ``timesteps``          1 to 32
-2     3:0      ``in_code_width``      3 to 8
-2     7:4      ``out_code_width``     3 to 8
-2     15:8     ``leak``               0 to 255
-2     31:16    ``threshold``          1 to 32767
-3     0        ``reset_subtract``     1: subtract threshold, 0: reset to zero
-3     1        ``write_membranes``    write final membranes
-3     2        ``classifier``         write (and stream) class spike counts
-3     3        ``last``               end of chain after this layer
-4     31:0     ``in_base``            input region of (t = 0, ib = 0)
-5     31:0     ``in_t_stride``        bytes between timesteps
-6     31:0     ``in_ib_stride``       bytes between input blocks
-7     31:0     ``out_base``           output region of (t = 0, ob = 0)
-8     31:0     ``out_t_stride``       bytes between timesteps
-9     31:0     ``out_ob_stride``      bytes between output blocks
-10    31:0     ``weight_base``        first weight block
-11    31:0     ``mask_base``          mask entries of ob = 0
-12    31:0     ``mask_ob_stride``     bytes between output blocks
-13    31:0     ``rowptr_base``        row pointer table of ob = 0
-14    31:0     ``membrane_base``      final membranes of ob = 0
-15    31:0     ``membrane_ob_stride`` bytes between output blocks
-16    31:0     ``count_base``         class spike counts
-17    31:0     ``next``               next descriptor (ignored when ``last``)
-====  =======  =====================  ============================================
+====  =======  ======================  ============================================
+Word  Bits     Field                   Range
+====  =======  ======================  ============================================
+0     7:0      ``in_height``           1 to 128
+0     15:8     ``in_width``            1 to 128
+0     25:16    ``in_channels``         1 to 512
+1     9:0      ``out_channels``        1 to 512
+1     13:10    ``kernel``              1, 3, 5 or 7
+1     15:14    ``stride``              1 or 2
+1     18:16    ``pad``                 0 to (kernel - 1) / 2
+1     24:19    ``timesteps``           1 to 32
+2     3:0      ``in_code_width``       3 to 8
+2     7:4      ``out_code_width``      3 to 8
+2     15:8     ``leak``                0 to 255
+2     31:16    ``threshold``           1 to 32767
+3     0        ``reset_subtract``      1: subtract threshold, 0: reset to zero
+3     1        ``write_membranes``     write final membranes
+3     2        ``classifier``          write (and stream) class spike counts
+3     3        ``last``                end of chain after this layer
+4     31:0     ``in_base``             input region of (t = 0, ib = 0)
+5     31:0     ``in_t_stride``         bytes between timesteps
+6     31:0     ``in_ib_stride``        bytes between input blocks
+7     31:0     ``out_base``            output region of (t = 0, ob = 0)
+8     31:0     ``out_t_stride``        bytes between timesteps
+9     31:0     ``out_ob_stride``       bytes between output blocks
+10    31:0     ``weight_base``         first weight block
+11    31:0     ``mask_base``           mask entries of ob = 0
+12    31:0     ``mask_ob_stride``      bytes between output blocks
+13    31:0     ``rowptr_base``         row pointer table of ob = 0
+14    31:0     ``membrane_base``       final membranes of ob = 0
+15    31:0     ``membrane_ob_stride``  bytes between output blocks
+16    31:0     ``count_base``          class spike counts
+17    31:0     ``next``                next descriptor (ignored when ``last``)
+====  =======  ======================  ============================================
 
 Every address and stride must be a multiple of 16. The descriptor is checked
 before the layer makes any other access. A field outside its range, a
@@ -239,7 +240,11 @@ A region starts with the row directory, ``D = ceil(H / 4)`` beats holding one
 32-bit entry per row (four per beat, row 0 in bits [31:0]). An entry holds
 the row packet's beat offset from the region start in bits [23:0] and its
 length in beats in bits [31:24]. Packets follow the directory. The block writes
-the entries past the last row in the directory's last beat as zero.
+the entries past the last row in the directory's last beat as zero. It writes
+the directory in pieces, after the rows of each tile (after every 32 rows for
+the binner), and each piece carries byte strobes for its own entries only, so
+a beat shared by two pieces is written once for each. Packet beats are
+written with every strobe set.
 
 A row packet is a header beat holding sixteen 8-bit codeword counts (byte
 ``c`` for channel ``c`` of the block) followed by the codewords of channel 0,
@@ -318,8 +323,8 @@ The row pointer table of block ``ob`` is at
 ``rowptr_base + ob * 16 * ceil((H_out + 1) / 4)``. Its ``H_out + 1`` 32-bit
 entries give, for each output row, the index of its first mask entry, and
 the total in the last entry. Entries must not decrease and no row may have
-more than ``W_out`` entries; a table that breaks this stops the chain with
-error ``MASK_TABLE``.
+more than ``W_out`` entries. A table that breaks this, or has an entry of
+2^15 or more, stops the chain with error ``MASK_TABLE``.
 
 An entry's index in its block's stream is its *ordinal*.
 
@@ -391,11 +396,33 @@ by an AW is dropped. ``STATUS.BUSY`` stays high until the flush is complete.
 Memory written by the stopped layer is undefined. A later ``START`` runs
 normally.
 
+A chain stops on the first cause that the block takes, and every later
+``ABORT``, error response or table failure of that chain is ignored. The
+block takes an ``ABORT`` in the pready cycle of its write, an error response
+two cycles after its R beat or one cycle after its B beat, and a descriptor
+failure in the last cycle with ``BUSY`` high, so an ``ABORT`` in that cycle is
+ignored. When causes are taken in the same cycle, an error response wins
+over a ``MASK_TABLE`` failure of the current layer and both win over
+``ABORT``. Of an R and a B error response taken together, ``AXI_READ`` is
+reported.
+
+A layer completes in the cycle in which ``LAYERS_DONE`` counts it, and a
+chain completes with its last layer, in the last cycle with ``BUSY`` high. In
+``esn_sensor`` a chain that sends class counts completes later, in the cycle
+in which its last class word is accepted. A cause taken in the same cycle as
+a completion wins over it: a layer that completes in that cycle is not
+counted, the flush runs and the chain stops with that cause. A held error of
+the next layer (below) acts only through the completion, so it is dropped in
+that case. For example, an ``ABORT`` whose pready cycle is the cycle before
+``DONE`` would be set ends the chain with ``ABORTED``, and ``DONE`` is not
+set. If the last class word was accepted in that cycle, the frame is
+complete and ``CLASS`` is set, but the chain still ends with ``ABORTED``.
+
 Errors of the next layer
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 While a layer that is not ``last`` computes and drains, the block can read and
-checks the next layer's descriptor and reads its row pointer tables, masks
+check the next layer's descriptor and read its row pointer tables, masks
 and resident weights. An error found there (a failed descriptor check,
 ``MASK_TABLE``, or ``SLVERR`` or ``DECERR`` on one of these reads) is held.
 It takes effect only once the current layer has completed, that is after
@@ -560,6 +587,9 @@ Concurrent accesses
 * Descriptors, weights, masks and tables must not change while the chain
   runs.
 * Register reads during a layer return live values.
+* In ``esn_sensor`` the binner writes a region set while chains run. No layer
+  may write the regions of either set, and only the first layer of a chain
+  that the binner started on a set may read that set.
 
 Address-event binner (``esn_sensor``)
 -------------------------------------
@@ -710,22 +740,29 @@ reading its bitmap, the sweep starts after its last row. ``tready`` rises when t
 (``BIN_STATUS.SWEEPING`` falls).
 
 Clearing ``ENABLE`` drops ``tready`` from the next cycle and discards the open
-window and every closed window not yet scanned. A scan already under way is
+window, every closed window not yet scanned and the waiting words, including
+one accepted in the pready cycle of the write. A scan already under way is
 completed, but no set becomes full and no request is made by it. Pending
-requests are dropped. A running chain is not affected. The settings
+requests are dropped, although a request taken in that pready cycle still
+starts its chain. A running chain is not affected. The settings
 registers (``BIN_WINDOW`` to ``BIN_CHAIN1``) can be written only while
 ``ENABLE`` is clear; writes while it is set are ignored.
 
-A flush (abort or AXI error) holds ``tready`` low, stops any scan (memory
-written by it is undefined), sweeps both bitmaps, marks both sets empty,
-drops pending requests and restarts at ``t = 0`` of set 0 with no window
-open, before words are accepted again. ``ENABLE`` keeps its value.
+A flush (after ``MASK_TABLE``, an AXI error or an abort) holds ``tready``
+low, stops any scan (memory written by it is undefined), sweeps both
+bitmaps, marks both sets empty, drops pending requests and restarts at
+``t = 0`` of set 0 with no window open, before words are accepted again.
+``ENABLE`` keeps its value.
 
-Scans write while no chain runs. An error response to such a write starts
-the same flush from idle: ``BUSY`` and ``FLUSHING`` rise, and the flush ends
-with ``AXI_WRITE`` reported as for a chain (``ERR_CODE``, ``ERR_ADDR``,
-``IRQ_STATUS.ERROR``). A ``START`` or binner request taken in the same cycle
-ends with that error.
+Scans write whether or not a chain runs. An error response to a scan's write
+stops a running chain with ``AXI_WRITE`` like any other. When no chain runs,
+it starts the same flush from idle: ``BUSY`` and ``FLUSHING`` rise, and the
+flush ends with ``AXI_WRITE`` reported as for a chain (``ERR_CODE``,
+``ERR_ADDR``, ``IRQ_STATUS.ERROR``). Such a flush is not a ``START``, so
+``MALFORMED_ROWS``, ``LAYERS_DONE``, ``STATUS.STREAM_ERR`` and the counters
+keep the values of the chain before, and ``CYCLES`` goes on counting through
+the flush's busy cycles. A ``START`` or binner request taken in the cycle in
+which the error response is taken starts a chain that ends with that error.
 
 Chain results
 ~~~~~~~~~~~~~
@@ -743,12 +780,15 @@ with the chain's values as they stand at its end (the final counts, as read
 from the live registers after ``BUSY`` has fallen), ``RES_CHAINS`` grows by
 one and ``IRQ_STATUS.RESULT`` is set. If ``RESULT`` was already set in that
 cycle, ``IRQ_STATUS.OVERRUN`` is set as well, because the result before was
-never acknowledged. Software reads a result and then clears ``RESULT``. When
-a chain end and the write that clears ``RESULT`` take effect in the same
+never acknowledged. All of these take effect at the end of that cycle, so
+``RESULT`` and ``OVERRUN`` first read as set one cycle after ``DONE``,
+``ERROR`` or ``ABORTED``. Software reads a result and then clears
+``RESULT``. When a chain end and the write that clears ``RESULT`` take effect in the same
 cycle, ``RESULT`` stays set and ``OVERRUN`` is not set. A flush that the
 binner starts from idle after a scan's write error (see the binner's enable,
 disable and flush) also ends a chain in this sense, with ``RES_INFO.BINNER``
-clear and no layer done. When a binner request is taken in the cycle in which
+clear and no layer done, and its other fields are the live registers as that
+flush leaves them. When a binner request is taken in the cycle in which
 that flush starts, the chain ending with the error is the one the request
 started, so ``BINNER`` and ``SET`` are those of the request, and a ``START``
 taken in that cycle gives ``BINNER`` clear.
