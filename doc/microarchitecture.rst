@@ -2,8 +2,8 @@ Espanola-SNN microarchitecture
 ==============================
 
 This document explains how the block is built, for designers who work on its
-units. What software and the testbench see is in ``interface.rst``. Types,
-widths and limits named here are those of ``esn_pkg``.
+units. What software and the testbench see is in the interface
+specification. Types, widths and limits named here are those of ``esn_pkg``.
 
 Hierarchy
 ---------
@@ -104,8 +104,8 @@ Work decomposition
 
 A layer runs in passes of up to four output blocks; group ``g`` takes block
 ``4 * pass + g`` when it exists (``group_exists``). Each pass is cut into
-tiles as ``interface.rst`` states, and each tile runs ``T`` contexts, one per
-timestep.
+tiles as the interface specification states under processing order, and each
+tile runs ``T`` contexts, one per timestep.
 
 Contexts are allocated in *batches* of consecutive timesteps of one tile. A
 streamed layer's batch holds up to two (``BatchContexts``), and a resident
@@ -299,8 +299,10 @@ never read a window after acknowledging it. The bound checker asserts that
 every granted read lies in a window that the SPU has taken and not yet
 acknowledged. SPU reads are
 granted by round robin and normally win over loader writes on a bank. Each
-bank has a two-entry write queue, and when it is full the loader write wins,
-because the DMA cannot hold read data back. Read data returns
+bank has a four-entry write queue. Once it holds two writes it drains ahead
+of the SPU reads, because the DMA cannot hold packet beats back, and the
+loader holds its row table writes to that bank until the queue is below two
+again. Read data returns
 ``SbufReadLatency`` (2) cycles after the request is accepted.
 
 SPU pipeline
@@ -451,7 +453,11 @@ the two tile slots, a 128-bit column bitmap and a base ordinal per tile row,
 built from the mask entries (``mask_entry_t``, tile-local row and ordinal)
 after a tile start clears the slot. An event at ``(row, col)`` hits when its
 bitmap bit is set, and its ordinal is the row base plus the number of bits
-set below ``col``. A miss drops the event.
+set below ``col``. A miss drops the event. The bitmaps sit in a RAM that is
+read one row per cycle, and the row read last is kept, so the three events
+of a launch cycle are looked up together when they reach at most one new
+row. Events that reach a second new row wait a cycle for its read, as does a
+read of the row that the index build writes in the same cycle.
 
 Accumulator
 ~~~~~~~~~~~
@@ -603,8 +609,10 @@ Flush
 On an AXI error, a mask table error or an abort, the sequencer raises
 ``seq_dma_flush``. The DMA stops accepting client requests and issuing
 bursts, drops returning read data, completes the bursts already issued and
-reports idle. The sequencer then pulses ``core_all_clear``, every unit returns
-to its reset state, the psum banks are swept, and the error is reported.
+reports idle. In ``esn_sensor`` the flush also waits for a class word already
+on the port to be taken. The sequencer then pulses ``core_all_clear``, every unit
+returns to its reset state, and the error is reported two cycles later, while
+the psum banks are still being swept.
 
 Counters
 --------
@@ -629,7 +637,7 @@ and the binner can start chains.
 With it clear the window is unmapped and the bits are reserved. ``esn_mem``
 leaves the outputs open and ties the inputs to zero.
 
-============================  ===  =====  ===================================
+============================  ===  =====  ==========================================
 Port of ``esn_core``          Dir  Width  Meaning
 ============================  ===  =====  ==========================================
 ``regs_bin_write_o``          out  1      pulse in the pready cycle of a whole-word
@@ -676,7 +684,7 @@ off and ``esn_seq`` runs with ``ClassStream = 0``.
 ==============================  ===  ================================================
 Signal (``esn_core``)           Dir  Meaning
 ==============================  ===  ================================================
-``regs_bin_write_o``            out  APB write to 0x100..0x13F, with index and data
+``regs_bin_write_o``            out  APB write to 0x100..0x17F, with index and data
 ``bin_regs_rdata_i``            in   read data of the indexed word
 ``bin_regs_start_valid_i``      in   start request, with ``bin_regs_chain_base_i``
 ``regs_bin_start_ready_o``      out  request taken (idle, no APB ``START`` that cycle)
@@ -741,9 +749,11 @@ region, with the rows handed over in contexts of 32, because its directory
 store holds one context. The ``T``-th scan of a set waits until the binner's
 own writes have all been answered. The binner counts its requests and the
 DMA reports the response to the last burst of each of them, so the wait does
-not depend on the core's traffic. Because scans write while no chain runs,
-the sequencer also starts a flush from idle when the DMA reports an error, so
-that the error is reported and the DMA's first-error latch is cleared.
+not depend on the core's traffic. Scans write whether or not a chain runs. An
+error response to a scan's write stops a running chain like any other, and
+because scans also write while no chain runs, the sequencer starts a flush
+from idle when the DMA reports an error then, so that the error is reported
+and the DMA's first-error latch is cleared.
 
 The binner's row encoder is the group's ``esn_gap_row_encoder`` with
 ``NumChannels = 2``, which makes its bitmap 256 bits (four 64-bit chunks), its
