@@ -529,7 +529,7 @@ tile slot is busy until the slot is freed. For each group the scheduler
 offers the oldest slot that the group has not committed, once both of the
 group's SPUs have reported ``done`` for it. The group commits it and pulses
 ``commit_done``. A slot is freed when all four groups have committed it. A
-group whose block does not exist commits at once.
+group whose block does not exist steps over the slot without an offer.
 
 The group's commit unit reads, for each ordinal ``0 .. group_entries - 1``,
 the mask entry from its own entry store and both SPUs' psum rows with the
