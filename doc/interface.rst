@@ -714,9 +714,10 @@ ends by sending the class counts of the last such layer on ``m_axis_cls``,
 whoever started it. After every write of the chain has its response, the
 counts are read back from ``count_base`` and sent as ``C_out`` words of that
 layer, channel 0 first, each the 32-bit count of its channel, with ``tlast``
-on the last word. ``BUSY`` stays high until the last word is accepted, and
-``IRQ_STATUS.DONE`` and ``IRQ_STATUS.CLASS`` are set in that cycle. A chain
-with no classifier layer sends nothing and never sets ``CLASS``.
+on the last word. ``BUSY`` stays high up to the cycle in which the last word
+is accepted, and in the next cycle ``BUSY`` is low and ``IRQ_STATUS.DONE`` and
+``IRQ_STATUS.CLASS`` read as set. A chain with no classifier layer sends
+nothing and never sets ``CLASS``.
 
 A flush during the class words stops the frame: a word already presented
 stays valid until it is accepted, no further word of that frame is sent, and
