@@ -668,9 +668,9 @@ the registered step that has not landed yet, plus one for ``CYCLES`` when the
 end cycle itself is busy. The high word takes ``HI`` plus the pending carry,
 or that plus one when the low word wraps, chosen by the low word's carry so
 that no second adder follows the first. The event and add steps of the end
-cycle itself are not added. A chain ends after its last write response or two
-cycles after the clear of a flush, and no SPU launches an event then, so those
-steps are zero.
+cycle itself are not added. A chain ends after its last write response, after a
+descriptor failure or two cycles after the clear of a flush, and no SPU
+launches an event then, so those steps are zero.
 
 Event binner
 ------------
