@@ -63,6 +63,14 @@ module esn_binner_scan
     logic [BinRowBits-1:0] bits;
   } row_entry_t;
 
+  typedef struct packed {
+    logic [SizeWidth-1:0]        height;
+    logic [BinTimestepWidth-1:0] last_timestep;
+    logic [CodeWidthWidth-1:0]   code_width;
+    addr_t                       set_base;
+    addr_t                       t_stride;
+  } scan_cfg_t;
+
   scan_state_e state_q;
   logic [1:0] busy_q;
   bin_window_t [1:0] window_q;
@@ -70,6 +78,7 @@ module esn_binner_scan
   logic bitmap_q;
   logic counted_q;
   bin_window_t scan_window_q;
+  scan_cfg_t scan_cfg_q;
   addr_t offset_q;
   addr_t region_q;
 
@@ -108,11 +117,11 @@ module esn_binner_scan
   assign scan_start = (state_q == ScanIdle) && busy_q[next_bitmap_q] &&
       !sets_scan_full_i[window_q[next_bitmap_q].set] && !scan_intake_sweeping_o &&
       !seq_bin_flushing_i && !restart;
-  assign reading = (state_q == ScanActive) && (read_row_q != regs_all_cfg_i.height);
+  assign reading = (state_q == ScanActive) && (read_row_q != scan_cfg_q.height);
   assign rows_owed = (state_q == ScanRegion) || (state_q == ScanBase) || reading || read_s1_q;
-  assign last_timestep = (scan_window_q.timestep == regs_all_cfg_i.last_timestep);
+  assign last_timestep = (scan_window_q.timestep == scan_cfg_q.last_timestep);
   assign scan_done = (state_q == ScanActive) && !reading && !read_s1_q &&
-      !buffer_valid && (writer_row_q == regs_all_cfg_i.height) && writer_idle &&
+      !buffer_valid && (writer_row_q == scan_cfg_q.height) && writer_idle &&
       encoder_idle && (!last_timestep || (outstanding_q == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -154,16 +163,30 @@ module esn_binner_scan
     end
   end
 
+  // Settings of the scan, taken at its start. Settings can be written once the binner is
+  // disabled, and a scan that was under way then still runs to its end on its own copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_cfg_q <= '0;
+    end else if (scan_start) begin
+      scan_cfg_q.height <= regs_all_cfg_i.height;
+      scan_cfg_q.last_timestep <= regs_all_cfg_i.last_timestep;
+      scan_cfg_q.code_width <= regs_all_cfg_i.code_width;
+      scan_cfg_q.set_base <= regs_all_cfg_i.set_base[window_q[next_bitmap_q].set];
+      scan_cfg_q.t_stride <= regs_all_cfg_i.t_stride;
+    end
+  end
+
   // Region of the timestep, two stages for the multiply and the add
   always_ff @(posedge clk_i) begin
     if (scan_start) begin
       scan_window_q <= window_q[next_bitmap_q];
     end
     if (state_q == ScanRegion) begin
-      offset_q <= addr_t'(scan_window_q.timestep) * regs_all_cfg_i.t_stride;
+      offset_q <= addr_t'(scan_window_q.timestep) * scan_cfg_q.t_stride;
     end
     if (state_q == ScanBase) begin
-      region_q <= regs_all_cfg_i.set_base[scan_window_q.set] + offset_q;
+      region_q <= scan_cfg_q.set_base + offset_q;
     end
   end
 
@@ -245,7 +268,7 @@ module esn_binner_scan
       read_s1_q <= read_issue;
       if (read_issue) begin
         read_row_s1_q  <= read_row_q[RowAddrWidth-1:0];
-        read_last_s1_q <= (read_row_q + 1'b1 == regs_all_cfg_i.height);
+        read_last_s1_q <= (read_row_q + 1'b1 == scan_cfg_q.height);
       end
     end
   end
@@ -368,7 +391,7 @@ module esn_binner_scan
       .clk_i                        (clk_i),
       .rst_ni                       (rst_ni),
       .core_all_clear_i             (core_bin_clear_i),
-      .code_width_i                 (regs_all_cfg_i.code_width),
+      .code_width_i                 (scan_cfg_q.code_width),
       .stride_log2_i                (RowStrideLog2),
       .bitmap_encoder_valid_i       (buffer_valid),
       .bitmap_encoder_bits_i        (head.bits),
@@ -391,15 +414,15 @@ module esn_binner_scan
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .core_all_clear_i(core_bin_clear_i),
-      .directory_beats_i(6'((regs_all_cfg_i.height + 8'd3) >> 2)),
-      .out_height_i(regs_all_cfg_i.height),
-      .row_writer_valid_i((state_q == ScanActive) && (writer_row_q != regs_all_cfg_i.height)),
+      .directory_beats_i(6'((scan_cfg_q.height + 8'd3) >> 2)),
+      .out_height_i(scan_cfg_q.height),
+      .row_writer_valid_i((state_q == ScanActive) && (writer_row_q != scan_cfg_q.height)),
       .row_writer_region_i(region_q),
       .row_writer_row_i(writer_row_q[CoordWidth-1:0]),
       .row_writer_offset_index_i('0),
       .row_writer_ctx_first_i(writer_row_q[4:0] == '0),
       .row_writer_ctx_last_i        ((writer_row_q[4:0] == 5'(ContextRows - 1)) ||
-                                     (writer_row_q + 1'b1 == regs_all_cfg_i.height)),
+                                     (writer_row_q + 1'b1 == scan_cfg_q.height)),
       .writer_row_pop_o(writer_pop),
       .encoder_writer_beat_count_i(beat_count),
       .encoder_writer_beat_i(beat),

@@ -296,12 +296,25 @@ module tb_binner;
     return beat[addr[3:2]*32+:32];
   endfunction
 
-  function automatic int check_region(logic [31:0] region, frame_t frame, int index);
+  // Any region height up to the largest map, for the scan that outlives its settings
+  typedef logic [1:0][MaxMapSize-1:0][Width-1:0] tall_frame_t;
+
+  function automatic tall_frame_t widen(frame_t frame);
+    tall_frame_t tall;
+    tall = '0;
+    for (int channel = 0; channel < 2; channel++) begin
+      for (int row = 0; row < Height; row++) tall[channel][row] = frame[channel][row];
+    end
+    return tall;
+  endfunction
+
+  function automatic int check_region(logic [31:0] region, int height, int code_width,
+                                      tall_frame_t frame, int index);
     int directory_beats;
     int fails;
-    directory_beats = (Height + 3) / 4;
+    directory_beats = (height + 3) / 4;
     fails = 0;
-    for (int row = 0; row < Height; row++) begin
+    for (int row = 0; row < height; row++) begin
       logic [31:0] entry;
       int offset, length, bit_position, total;
       logic [127:0] header;
@@ -313,7 +326,7 @@ module tb_binner;
       got = '0;
       total = 0;
       for (int channel = 0; channel < 16; channel++) total += int'(header[channel*8+:8]);
-      if (length != 1 + (CodeWidth * total + 127) / 128) begin
+      if (length != 1 + (code_width * total + 127) / 128) begin
         $error("frame %0d row %0d: length %0d for %0d codewords", index, row, length, total);
         fails++;
       end
@@ -331,15 +344,15 @@ module tb_binner;
           int code;
           logic [127:0] beat;
           code = 0;
-          for (int b = 0; b < CodeWidth; b++) begin
+          for (int b = 0; b < code_width; b++) begin
             int position;
             position = bit_position + b;
             beat = memory.exists(region[31:4] + offset + 1 + position / 128) ?
                 memory[region[31:4]+offset+1+position/128] : 'x;
             code |= int'(beat[position%128]) << b;
           end
-          bit_position += CodeWidth;
-          if (code == (1 << CodeWidth) - 1) begin
+          bit_position += code_width;
+          if (code == (1 << code_width) - 1) begin
             column += code;
           end else begin
             column += code;
@@ -449,7 +462,9 @@ module tb_binner;
               for (int t = 0; t < Timesteps; t++) begin
                 errors += check_region(
                     (next_set ? Set1Base : Set0Base) + t * TStride,
-                    expected.pop_front(),
+                    Height,
+                    CodeWidth,
+                    widen(expected.pop_front()),
                     starts * Timesteps + t
                 );
               end
@@ -985,6 +1000,153 @@ module tb_binner;
   logic [31:0] counters[3];
   int unsigned toggles = 0;
 
+  // A scan that runs on after a disable keeps the settings it started with. A 128-row window is
+  // scanned, and when the directory piece of rows 64 to 95 is written, with the scan reading
+  // about row 100, the binner is disabled and BIN_SHAPE is rewritten with 16 rows, code width 7
+  // and one timestep. The region must still be the 128-row one, with every write inside it, and
+  // no set may become full. The caller holds the bus.
+  localparam int unsigned TallHeight = 128;
+  localparam int unsigned TallEvents = 700;
+  localparam int unsigned TallQuietCycles = 200;
+
+  logic tall_watch = 1'b0;
+  addr_t tall_bursts[$];
+  int unsigned tall_burst_beats[$];
+
+  always @(posedge clk_i) begin
+    if (tall_watch && write_req_valid && write_req_ready) begin
+      tall_bursts.push_back(write_req.addr);
+      tall_burst_beats.push_back(int'(write_req.beats));
+    end
+    if (tall_watch && start_valid) begin
+      $error("chain start requested by a scan that outlived its enable");
+      errors++;
+    end
+  end
+
+  function automatic int tall_burst_at(addr_t addr, int unsigned from);
+    for (int i = int'(from); i < tall_bursts.size(); i++) begin
+      if (tall_bursts[i] == addr) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic settings_during_scan();
+    tall_frame_t frame;
+    logic [31:0] status;
+    logic [31:0] region_end;
+    logic [31:0] next_offset;
+    int unsigned cycles;
+    int unsigned quiet;
+    int unsigned bursts_at_shape;
+
+    disable_binner();
+    write_reg(4, (CodeWidth << 24) | ((Timesteps - 1) << 16) | (TallHeight << 8) | Width);
+    enable_binner();
+    do read_reg(RegStatus, status); while (status[0]);
+
+    // One window of events on every part of the map, closed by a marker
+    frame = '0;
+    now += 32'd1000;
+    for (int event_index = 0; event_index < int'(TallEvents); event_index++) begin
+      logic [63:0] word;
+      int unsigned row, column, polarity;
+      row = $urandom_range(TallHeight - 1);
+      column = $urandom_range(Width - 1);
+      polarity = $urandom_range(1);
+      word = '0;
+      word[31:0] = now;
+      word[40:32] = 9'(column);
+      word[49:41] = 9'(row);
+      word[50] = 1'(polarity);
+      @(negedge clk_i);
+      aer_tvalid = 1'b1;
+      aer_tdata  = word;
+      while (!aer_tready) @(negedge clk_i);
+      @(posedge clk_i);
+      frame[polarity][row][column] = 1'b1;
+      @(negedge clk_i);
+      aer_tvalid = 1'b0;
+    end
+    tall_bursts.delete();
+    tall_burst_beats.delete();
+    tall_watch = 1'b1;
+    @(negedge clk_i);
+    aer_tvalid = 1'b1;
+    aer_tdata  = {1'b1, 31'd0, now + WindowLength};
+    while (!aer_tready) @(negedge clk_i);
+    @(negedge clk_i);
+    aer_tvalid = 1'b0;
+
+    // Disable and shrink the map while the scan reads its last rows
+    cycles = 0;
+    while (tall_burst_at(Set0Base + 16 * 16, 0) < 0 && cycles < 20000) begin
+      @(negedge clk_i);
+      cycles++;
+    end
+    write_reg(RegCtrl, 0);
+    write_reg(4, (7 << 24) | (0 << 16) | (16 << 8) | Width);
+    bursts_at_shape = tall_bursts.size();
+    expected.delete();
+    ref_open = 1'b0;
+    if (cycles >= 20000) begin
+      $error("the tall scan wrote no directory piece for rows 64 to 95");
+      errors++;
+    end
+
+    // The scan ends and its writes are answered
+    cycles = 0;
+    quiet = 0;
+    while (quiet < TallQuietCycles && cycles < 50000) begin
+      @(negedge clk_i);
+      cycles++;
+      if (write_req_valid || sink_left != 0 || done_delay.size() != 0) quiet = 0;
+      else quiet++;
+    end
+    tall_watch = 1'b0;
+    if (cycles >= 50000) begin
+      $error("the scan did not end after the disable");
+      errors++;
+    end
+    if (tall_burst_at(Set0Base + 16 * 24, bursts_at_shape) < 0) begin
+      $error("the directory of rows 96 to 127 was not written after BIN_SHAPE changed");
+      errors++;
+    end
+
+    // The region as the settings at the scan's start give it
+    errors += check_region(Set0Base, TallHeight, CodeWidth, frame, 1000);
+    next_offset = (TallHeight + 3) / 4;
+    for (int row = 0; row < int'(TallHeight); row++) begin
+      logic [31:0] entry;
+      entry = read_word(Set0Base + 4 * row);
+      if (entry[23:0] != next_offset[23:0]) begin
+        $error("tall region row %0d: packet at beat %0d, expected %0d", row, entry[23:0],
+               next_offset);
+        errors++;
+      end
+      next_offset = 32'(entry[23:0]) + 32'(entry[31:24]);
+    end
+    region_end = Set0Base + 16 * next_offset;
+    if (tall_bursts.size() == 0) begin
+      $error("no write seen from the tall scan");
+      errors++;
+    end
+    foreach (tall_bursts[i]) begin
+      if (tall_bursts[i] < Set0Base || tall_bursts[i] + 16 * tall_burst_beats[i] > region_end) begin
+        $error("tall scan write of %0d beats at %h, outside the region %h..%h",
+               tall_burst_beats[i], tall_bursts[i], Set0Base, region_end);
+        errors++;
+      end
+    end
+    read_reg(RegStatus, status);
+    if (status[2:1] != '0) begin
+      $error("BIN_STATUS %h: a set became full from a scan after the disable", status);
+      errors++;
+    end
+    $display("tall scan: %0d write bursts inside %0d region beats", tall_bursts.size(),
+             next_offset);
+  endtask
+
   initial begin
     aer_tvalid = 1'b0;
     aer_tdata = '0;
@@ -1067,6 +1229,7 @@ module tb_binner;
              counters[2] & ~32'h0F1F_FFFF);
       errors++;
     end
+    settings_during_scan();
     bus.put(1);
 
     if (starts < 6 || toggles == 0 || flushes == 0 || idle_flush_ends == 0 || class_frames_done < 2 ||
