@@ -127,6 +127,13 @@ module esn_seq
   addr_t class_base_q;
   logic [ChannelWidth-1:0] class_channels_q;
 
+  logic late_error_q;
+  logic late_error_write_q;
+  addr_t late_error_addr_q;
+  logic axi_error;
+  logic axi_error_write;
+  addr_t axi_error_addr;
+
   logic desc_req_fire;
   logic desc_beat_fire;
   logic in_layer;
@@ -246,10 +253,32 @@ module esn_seq
     endcase
   end
 
+  // The DMA reports only its first error response until the clear. One that comes in the
+  // report cycle, or after a flush's clear, belongs to no chain, so we keep it and flush for it
+  // from idle in the next cycle. Dropping it would leave the DMA's latch set and hide every
+  // later error.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_error_q <= 1'b0;
+      late_error_write_q <= 1'b0;
+      late_error_addr_q <= '0;
+    end else if (state_q == SeqIdle) begin
+      late_error_q <= 1'b0;
+    end else if (dma_seq_error_i && ((state_q == SeqSettle) || (state_q == SeqReport))) begin
+      late_error_q <= 1'b1;
+      late_error_write_q <= dma_seq_error_write_i;
+      late_error_addr_q <= dma_seq_error_addr_i;
+    end
+  end
+
+  assign axi_error = dma_seq_error_i || late_error_q;
+  assign axi_error_write = late_error_q ? late_error_write_q : dma_seq_error_write_i;
+  assign axi_error_addr = late_error_q ? late_error_addr_q : dma_seq_error_addr_i;
+
   // Errors of the current layer
   assign in_layer = busy_q && !flushing_q && (state_q != SeqReport);
   // The binner writes while no chain runs, so an error response can also arrive when idle
-  assign idle_error = (state_q == SeqIdle) && dma_seq_error_i;
+  assign idle_error = (state_q == SeqIdle) && axi_error;
 
   // Reads of the next layer while the current one runs: its descriptor, then its tables
   assign next_tables = layer_active_q && (state_q == SeqReady);
@@ -264,7 +293,7 @@ module esn_seq
   assign table_error_now = tiler_seq_table_error && !next_tables;
   assign desc_fail_next = (state_q == SeqCheckDone) && desc_fail && layer_active_q;
 
-  assign stop_now = (in_layer && (dma_seq_error_i || held_late || table_error_now
+  assign stop_now = (in_layer && (axi_error || held_late || table_error_now
       || regs_seq_abort_i)) || idle_error;
 
   // Errors of the next layer, held until the current layer has completed; the first one wins
@@ -291,9 +320,9 @@ module esn_seq
   assign flush_start = stop_now || (pend_act && pend_flush_now);
 
   always_comb begin
-    if (dma_seq_error_i) begin
-      flush_code = dma_seq_error_write_i ? ErrAxiWrite : ErrAxiRead;
-      flush_addr = dma_seq_error_addr_i;
+    if (axi_error) begin
+      flush_code = axi_error_write ? ErrAxiWrite : ErrAxiRead;
+      flush_addr = axi_error_addr;
     end else if (held_late) begin
       flush_code = ErrAxiRead;
       flush_addr = dma_seq_held_error_addr_i;

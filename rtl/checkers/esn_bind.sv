@@ -481,6 +481,7 @@ module esn_bind;
       .seq_regs_layer_done_o   (seq_regs_layer_done_o || class_end),
       .seq_dma_flush_o         (seq_dma_flush_o),
       .dma_seq_idle_i          (dma_seq_idle_i),
+      .dma_seq_error_i         (dma_seq_error_i),
       .seq_all_clear_o         (seq_all_clear_o),
       .seq_all_cfg_o           (seq_all_cfg_o),
       .seq_all_cfg_load_o      (seq_all_cfg_load_o),

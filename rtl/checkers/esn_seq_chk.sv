@@ -13,6 +13,7 @@ module esn_seq_chk
     input logic                        seq_regs_layer_done_o,
     input logic                        seq_dma_flush_o,
     input logic                        dma_seq_idle_i,
+    input logic                        dma_seq_error_i,
     input logic                        seq_all_clear_o,
     input layer_cfg_t                  seq_all_cfg_o,
     input logic                        seq_all_cfg_load_o,
@@ -147,6 +148,27 @@ module esn_seq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dma_flush_o |-> seq_regs_busy_o && seq_regs_flushing_o)
   else $error("flush outside a flushing chain");
+
+  // Every DMA error pulse leads to a flush within three cycles, unless a flush that ends in a
+  // clear is already under way. The DMA reports nothing more until that clear.
+  logic [2:0] error_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_owed_q <= '0;
+    end else if (seq_dma_flush_o) begin
+      error_owed_q <= '0;
+    end else if (dma_seq_error_i && !seq_all_clear_o && (error_owed_q == '0)) begin
+      error_owed_q <= 3'd1;
+    end else if ((error_owed_q != '0) && (error_owed_q != '1)) begin
+      error_owed_q <= error_owed_q + 1'b1;
+    end
+  end
+
+  dma_error_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (error_owed_q >= 3'd3) |-> seq_dma_flush_o)
+  else $error("DMA error response with no flush");
 
   // Chain status
   error_has_code :

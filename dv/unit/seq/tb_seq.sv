@@ -19,6 +19,12 @@ module tb_seq;
   localparam int unsigned InjectWriteOverPending = 4;
   localparam int unsigned InjectAbortOverPending = 5;
 
+  // Where an error response is placed around a chain's report
+  localparam int unsigned LateNone = 0;
+  localparam int unsigned LateFromDescriptor = 1;
+  localparam int unsigned LateAtReport = 2;
+  localparam int unsigned LateAtSettle = 3;
+
   logic clk;
   logic rst_n;
 
@@ -1199,7 +1205,15 @@ module tb_seq;
         chain_ended   = 1'b1;
         expect_quiet  = 1'b1;
       end
-      if (error) begin
+      if (error && report_watch) begin
+        reports_code.push_back(error_code);
+        reports_addr.push_back(error_addr);
+        saw_flush = 1'b0;
+        saw_clear = 1'b0;
+        chain_running = 1'b0;
+        chain_ended = 1'b1;
+        expect_quiet = 1'b1;
+      end else if (error) begin
         checks++;
         if (error_code != exp_end_code || error_addr != exp_end_addr) begin
           fail($sformatf(
@@ -1281,6 +1295,177 @@ module tb_seq;
   end
 
   // ---------------------------------------------------------------------
+  // Error responses around a chain's report
+
+  // The DMA reports only its first error response until a clear
+  logic dma_latch = 1'b0;
+
+  always @(posedge clk) begin
+    if (all_clear) dma_latch <= 1'b0;
+    else if (dma_error) dma_latch <= 1'b1;
+  end
+
+  logic report_watch = 1'b0;
+  err_code_e reports_code[$];
+  addr_t reports_addr[$];
+
+  int unsigned late_mode = LateNone;
+  int late_offset;
+  int late_step;
+  logic late_write;
+  addr_t late_addr;
+  logic late_start = 1'b0;
+  logic late_fired = 1'b0;
+  logic late_start_done = 1'b0;
+  logic start_due = 1'b0;
+  logic settle_due = 1'b0;
+
+  // Pulses are driven at the falling edge, so the sequencer takes them at the next rising edge.
+  // The last descriptor beat seen here is followed by three check cycles, so the report of a
+  // failed descriptor comes three falling edges later.
+  always @(negedge clk) begin
+    logic fire;
+    fire = 1'b0;
+
+    // START in the cycle after the pulse
+    if (start_due) begin
+      start <= 1'b0;
+      start_due = 1'b0;
+    end else if (late_start && late_fired && !late_start_done) begin
+      start <= 1'b1;
+      chain_base <= desc_addr[0];
+      start_due = 1'b1;
+      late_start_done = 1'b1;
+    end
+
+    if (rst_n && !late_fired) begin
+      unique case (late_mode)
+        LateFromDescriptor: begin
+          if (read_valid[0] && read_last) late_step = 0;
+          else if (late_step >= 0) late_step++;
+          if (late_step == 3 && late_offset >= 0)
+            expect_true(error, "descriptor failure not reported three cycles after its last beat");
+          fire = (late_step == 3 + late_offset);
+        end
+        LateAtReport: fire = error;
+        LateAtSettle: begin
+          fire = settle_due;
+          settle_due = all_clear;
+        end
+        default: ;
+      endcase
+    end
+
+    if (fire) begin
+      dma_error <= 1'b1;
+      dma_error_write <= late_write;
+      dma_error_addr <= late_addr;
+      late_fired = 1'b1;
+    end
+  end
+
+  // One chain with an error response placed around its report. The chain either fails its
+  // descriptor check (kernel 2) or is aborted. The response must never be lost: it stops the
+  // chain if it comes first, and otherwise gets a flush and a report of its own.
+  task automatic late_error_case(string name, int unsigned mode, int offset, logic write,
+                                 logic with_start);
+    shape_t sh;
+    err_code_e axi_code;
+    err_code_e expected_code[$];
+    addr_t expected_addr[$];
+    int unsigned quiet;
+    int unsigned waited;
+
+    num_layers = 1;
+    sh = random_shape(0);
+    sh.last = 1'b1;
+    set_layer(0, sh, 1'b0);
+    if (mode == LateFromDescriptor) desc[0][1][13:10] = 4'd2;
+    place_layer(0, 1, 0);
+    write_chain(1'b0);
+    plan_chain();
+    ready_percent = 70;
+    inject_kind = InjectNone;
+    inject_armed = 1'b0;
+
+    axi_code = write ? ErrAxiWrite : ErrAxiRead;
+    late_addr = 32'h00BA_D000 + 32'($urandom_range(0, 255)) * 16;
+    if (mode == LateFromDescriptor) begin
+      if (offset >= 0) begin
+        expected_code.push_back(ErrDescRange);
+        expected_addr.push_back(desc_addr[0]);
+      end
+    end else begin
+      expected_code.push_back(ErrAborted);
+      expected_addr.push_back('0);
+    end
+    expected_code.push_back(axi_code);
+    expected_addr.push_back(late_addr);
+
+    reports_code.delete();
+    reports_addr.delete();
+    report_watch = 1'b1;
+    current_layer = 0;
+    read_layer = -1;
+    chain_running = 1'b1;
+    chain_ended = 1'b0;
+    saw_flush = 1'b0;
+    saw_clear = 1'b0;
+    layer_tile_count = 0;
+    late_offset = offset;
+    late_step = -1;
+    late_write = write;
+    late_start = with_start;
+    late_fired = 1'b0;
+    late_start_done = 1'b0;
+    settle_due = 1'b0;
+    late_mode = mode;
+
+    @(negedge clk);
+    chain_base <= desc_addr[0];
+    start <= 1'b1;
+    expect_quiet = 1'b0;
+    @(negedge clk);
+    start <= 1'b0;
+    if (mode != LateFromDescriptor) begin
+      repeat ($urandom_range(10, 40)) @(negedge clk);
+      expect_true(busy && !flushing, {name, ": chain not running at the abort"});
+      abort <= 1'b1;
+    end
+
+    // Until the pulse has been given and the block has stayed idle for a while
+    quiet = 0;
+    waited = 0;
+    while ((!late_fired || quiet < 40) && waited < 20000) begin
+      @(negedge clk);
+      quiet = busy ? 0 : quiet + 1;
+      waited++;
+    end
+    late_mode = LateNone;
+    late_start = 1'b0;
+    report_watch = 1'b0;
+
+    expect_true(late_fired, {name, ": the error response was never given"});
+    expect_true(!busy, {name, ": busy at the end"});
+    expect_true(!dma_latch, {name, ": DMA error latch left set with the block idle"});
+    checks++;
+    if (reports_code.size() != expected_code.size()) begin
+      fail($sformatf("%s: %0d reports, expected %0d", name, reports_code.size(),
+                     expected_code.size()));
+    end
+    for (int i = 0; i < reports_code.size() && i < expected_code.size(); i++) begin
+      checks++;
+      if (reports_code[i] != expected_code[i] || reports_addr[i] != expected_addr[i]) begin
+        fail($sformatf("%s: report %0d is %0d at %08h, expected %0d at %08h", name, i,
+                       reports_code[i], reports_addr[i], expected_code[i], expected_addr[i]));
+      end
+    end
+    $display("  %-28s %0d reports", name, reports_code.size());
+    expect_quiet = 1'b0;
+    chain_running = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
   // Test sequence
 
   // Two layers whose second has a table fault or a zero channel count
@@ -1337,6 +1522,7 @@ module tb_seq;
     @(negedge clk);
     expect_true(!busy, {name, ": busy after the end of the chain"});
     if (!inject_optional) expect_true(!inject_armed, {name, ": the fault was never injected"});
+    expect_true(!dma_latch, {name, ": DMA error latch left set"});
     if (exp_end_code >= ErrMaskTable) begin
       expect_true(saw_flush && saw_clear, {name, ": flush and clear missing"});
     end else begin
@@ -1679,6 +1865,21 @@ module tb_seq;
       single_layer(sh, 1);
       run_chain("chain after flush", InjectNone, 70, 1'b0);
     end
+
+    // Error responses around a chain's report: before, in and after the report of a failed
+    // descriptor, with a START in the cycle after, and in the last two cycles of a flush
+    for (int offset = -3; offset <= 2; offset++) begin
+      for (int write = 0; write <= 1; write++) begin
+        late_error_case($sformatf("report %0d, %0s error", offset, write ? "write" : "read"),
+                        LateFromDescriptor, offset, write[0], 1'b0);
+      end
+    end
+    late_error_case("report 0, START after", LateFromDescriptor, 0, 1'b1, 1'b1);
+    late_error_case("abort report", LateAtReport, 0, 1'b1, 1'b0);
+    late_error_case("abort settle", LateAtSettle, 0, 1'b1, 1'b0);
+    sh = random_shape(0);
+    single_layer(sh, 1);
+    run_chain("chain after late errors", InjectNone, 70, 1'b0);
 
     // Random chains of random layers
     for (int chain = 0; chain < int'(RandomChains); chain++) begin
