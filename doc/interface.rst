@@ -406,6 +406,18 @@ over a ``MASK_TABLE`` failure of the current layer and both win over
 ``ABORT``. Of an R and a B error response taken together, ``AXI_READ`` is
 reported.
 
+An error response that the block takes as a chain ends, after that chain's
+cause, is not lost. If it is taken in the same cycle as a descriptor
+failure, the chain still ends with its descriptor error, and the error
+response is then handled as one taken while no chain runs (see the binner's
+enable, disable and flush). ``BUSY`` is low for one cycle, then ``BUSY`` and
+``FLUSHING`` rise and the flush ends with ``AXI_WRITE`` or ``AXI_READ`` and
+the burst address. The same holds for an error response taken in the last
+two cycles with ``BUSY`` high of a chain that stops through a flush. A
+``START`` or binner request taken in the cycle with ``BUSY`` low starts a
+chain that ends with that error. In ``esn_sensor`` such a response comes
+from a scan's write.
+
 A layer completes in the cycle in which ``LAYERS_DONE`` counts it, and a
 chain completes with its last layer, in the last cycle with ``BUSY`` high. In
 ``esn_sensor`` a chain that sends class counts completes later, in the cycle
@@ -743,7 +755,10 @@ reading its bitmap, the sweep starts after its last row. ``tready`` rises when t
 Clearing ``ENABLE`` drops ``tready`` from the next cycle and discards the open
 window, every closed window not yet scanned and the waiting words, including
 one accepted in the pready cycle of the write. A scan already under way is
-completed, but no set becomes full and no request is made by it. Pending
+completed, but no set becomes full and no request is made by it. Such a scan
+keeps the settings it started with, because every scan takes its own copy of
+``BIN_SHAPE``, its set's base and ``BIN_T_STRIDE`` when it starts. A settings
+write after the disable therefore applies from the next scan on. Pending
 requests are dropped, although a request taken in that pready cycle still
 starts its chain. A running chain is not affected. The settings
 registers (``BIN_WINDOW`` to ``BIN_CHAIN1``) can be written only while

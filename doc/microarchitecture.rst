@@ -736,8 +736,13 @@ all 256 slices would be one net driving every macro data pin, and
 ``make synth-esn_binner`` measured that net at -585 ps of slack at the slow
 corner.
 
-A scan starts on the oldest closed bitmap when its set is not full. The
-region address takes two cycles (``t * BIN_T_STRIDE``, then the set base).
+A scan starts on the oldest closed bitmap when its set is not full. It
+loads its own copy of the height, the code width, the last timestep, the
+set base and ``BIN_T_STRIDE`` in its start cycle, and reads only that copy.
+The settings registers take writes as soon as ``ENABLE`` is clear, while a
+scan begun before the disable still runs, and a live height would let its
+row counters run past the region. The region address takes two cycles
+(``t * BIN_T_STRIDE``, then the set base).
 Rows are read one ahead into a two-row buffer and each row is cleared in the
 cycle after its read, so a row is never read and written in one cycle. The
 bitmap is released as soon as its last row is cleared.
@@ -753,7 +758,10 @@ not depend on the core's traffic. Scans write whether or not a chain runs. An
 error response to a scan's write stops a running chain like any other, and
 because scans also write while no chain runs, the sequencer starts a flush
 from idle when the DMA reports an error then, so that the error is reported
-and the DMA's first-error latch is cleared.
+and the DMA's first-error latch is cleared. An error pulse in the report
+cycle, or in the cycle before it after a flush's clear, belongs to no chain.
+The sequencer keeps it (``late_error_q``) and starts that flush from idle in
+the next cycle, because the DMA reports nothing more until a clear.
 
 The binner's row encoder is the group's ``esn_gap_row_encoder`` with
 ``NumChannels = 2``, which makes its bitmap 256 bits (four 64-bit chunks), its

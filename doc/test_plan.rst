@@ -315,6 +315,28 @@ with what their logs show.
      - ``test-top``
      - ``ABORT`` 30 cycles after the first read of layer 1's descriptor,
        memory of the finished layer, then the chain again
+   * - An error response as a chain ends, after its cause
+     - ``tb_seq`` (late error cases)
+     - ``unit-seq``
+     - One-layer chains that fail their descriptor check (kernel 2), with an
+       R or B error response taken three, two and one cycles before the
+       report, in it and one and two cycles after it, and once with a
+       ``START`` in the cycle after. Two aborted chains take a B error in
+       the report cycle and in the cycle before it. The reports must be the
+       descriptor error or ``ABORTED`` and then the error response, or the
+       error response alone when it comes first, and a model of the DMA's
+       first-error latch must be clear once the block is idle. The sequencer
+       checker also fails any DMA error pulse not followed by a flush within
+       three cycles, in every testbench that binds it.
+   * - Settings rewritten while a scan outlives its disable
+     - ``tb_binner`` (tall scan)
+     - ``unit-binner``
+     - A 128-row window is scanned, and once the directory of rows 64 to 95
+       is written the binner is disabled and ``BIN_SHAPE`` is rewritten
+       with 16 rows, code width 7 and one timestep. The region must decode
+       as the 128-row window, its packets must follow each other from
+       offset ``D``, every write must lie inside it, and no set may become
+       full.
    * - A first tile of 10 rows and 250 mask entries
      - ``top_first_tile``
      - ``test-top``
