@@ -1042,7 +1042,7 @@ module tb_binner;
 
     disable_binner();
     write_reg(4, (CodeWidth << 24) | ((Timesteps - 1) << 16) | (TallHeight << 8) | Width);
-    enable_binner();
+    write_reg(RegCtrl, 1);
     do read_reg(RegStatus, status); while (status[0]);
 
     // One window of events on every part of the map, closed by a marker
