@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by readers who had no part in it
 and were given only the requirements and the plan. They worked concrete
 cases through it and reported faults they could show. A second reading of
-the plan added cases S1 to S6, and a reading of the closure changes added C1 to
-C6. The table keeps each case that held, the fix
+the plan added cases S1 to S6, a reading of the closure changes added C1 to
+C6, and a reading of a withdrawn plan to count the four-weight limit per lane
+added D1 to D3. The table keeps each case that held, the fix
 that was made and the test or run that covers it. Tests named ``top_*`` and
 ``perf_*`` are in ``make test-top`` unless marked as in ``make
 test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
@@ -273,3 +274,41 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
      - The measurement is unchanged, and the sub-bank stays the ordinal
        modulo four; split bundles keep that rule.
      - ``perf_target``; the sub-bank assertion in the accumulator checker
+   * - D1
+     - Counting the four-weight limit per lane instead of per bundle gains
+       almost nothing. Three events of 2, 1 and 2 columns that each keep a
+       random half of the 16 lanes share a lane in 88% of cases
+       (``1 - (7/8)^16``), and that lane counts five, so the third event is
+       cut just as under the column rule. A Monte Carlo run over the target
+       layer's events passed only 8% of the bundles above four columns
+       whole, worth under 200 cycles of the layer.
+     - high
+     - The per-bundle column rule stays. The compute part of the target
+       layer (about 17,100 cycles) already fits the target, so the work
+       goes into the layer's start, its drain and the pair change instead.
+     - ``perf_target`` with its per-SPU cycle breakdown (``make
+       tb-perf_target``)
+   * - D2
+     - Under the per-lane rule each slot's cut is the minimum over 16 lanes
+       of what is left, and it depends on the slots before it. The next
+       queue head depends on this cycle's cut, which puts about 2.2 ns in
+       series in the issue loop against the 1.876 ns period.
+     - high
+     - Withdrawn with D1. The issue stage keeps the column rule.
+     - ``make synth-esn_spu`` must show the issue loop with zero or positive
+       slack. It was not run after this case was added.
+   * - D3
+     - Pair P queues event A (ordinal 4, six columns) and its last event C
+       (ordinal 5, one column), and pair Q starts with D (ordinal 2). If C
+       issued while A's tail was still queued, the next bundle would hold
+       A's tail and D, which need two weight blocks, and A's tail would add
+       Q's weights once P's set was released. An event of P passed over for
+       a sub-bank conflict does the same.
+     - high
+     - A pair's last event issues only after every earlier event of the
+       pair has issued whole, and the pair's weight set is released with
+       that bundle. ``esn_accum_issue`` already works this way.
+     - ``unit-accum``, directed case after the random jobs: C behind a split
+       A and a passed-over B (ordinal 8), followed at once by Q's events on
+       rows 2, 4, 5 and 8, with and without the weight sets held back until
+       both pairs are queued; sums against the testbench's own model

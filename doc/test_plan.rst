@@ -137,8 +137,12 @@ with what their logs show.
        bundles split events (at the queue head, behind it and on a pair's
        last event), pass events over for a held sub-bank, hold four events,
        and issue a split event's tail to the same psum row in the next
-       cycle. ``unit-spu`` requires splits, tails and events passed over in
-       each SPU.
+       cycle. A directed case then ends a pair with an event in sub-bank 1
+       behind a split event and an event passed over in sub-bank 0, with the
+       weight sets held back until the next pair's first events on the same
+       psum rows are queued behind it, so the pair end, the split tail and
+       the next pair meet in one issue window. ``unit-spu`` requires splits,
+       tails and events passed over in each SPU.
    * - An empty timestep context finishing ahead of a heavy earlier one
      - ``top_contexts``; ``top_review_r2``
      - ``test-top``

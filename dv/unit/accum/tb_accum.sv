@@ -600,6 +600,8 @@ module tb_accum;
   int unsigned cover_passed_over = 0;
   int unsigned cover_four_events = 0;
   int unsigned cover_row_repeat = 0;
+  int unsigned cover_tail_split = 0;
+  int unsigned cover_tail_passed = 0;
   logic split_q = 1'b0;
   ctx_slot_t split_ctx_q;
   ordinal_t split_ordinal_q;
@@ -623,6 +625,20 @@ module tb_accum;
           cover_split++;
           if (position != 0) cover_split_behind++;
           if (u_dut.u_issue.queue_q[position].pair_end) cover_split_pair_end++;
+        end
+      end
+      // A pair's last event held back behind a split or passed-over event of its pair, with the
+      // next pair's first entry in the window
+      for (int position = 1; position + 1 < 5; position++) begin
+        if (u_dut.u_issue.queue_q[position].pair_end && u_dut.u_issue.queue_q[position].has_event
+            && !take[position] && u_dut.u_issue.head_present[position+1]) begin
+          for (int earlier = 0; earlier < position; earlier++) begin
+            if (part[earlier]) cover_tail_split++;
+            if (u_dut.u_issue.queue_q[earlier].has_event && !take[earlier] && !part[earlier]
+                && !u_dut.u_issue.head_first[earlier]) begin
+              cover_tail_passed++;
+            end
+          end
         end
       end
       for (int way = 0; way < PsumSubBanks; way++) ways += u_dut.u_issue.s0_way_valid[way];
@@ -654,6 +670,112 @@ module tb_accum;
       end
     end
   end
+
+  // Directed pairs for the pair-end rule: one event per entry of ordinals and cols, three
+  // entries to a bundle, the pair end on the last bundle
+  function automatic pair_c make_directed_pair(int unsigned ctx_slot, int unsigned tile_slot,
+                                               int unsigned ordinals[$], col_vec_t cols[$]);
+    pair_c pair = new();
+    pair.weights = random_weights();
+    pair.weights.col_valid = '1;
+    pair.tag = '0;
+    pair.tag.ctx_slot = ctx_slot_t'(ctx_slot);
+    pair.tag.tile_slot = tile_slot[0];
+    for (int first = 0; first < ordinals.size(); first += IssueWidth) begin
+      logic        [IssueWidth-1:0] valid;
+      psum_event_t [IssueWidth-1:0] bundle;
+      valid  = '0;
+      bundle = '0;
+      for (int position = 0; position < IssueWidth; position++) begin
+        if (first + position < ordinals.size()) begin
+          valid[position] = 1'b1;
+          bundle[position].ordinal = ordinal_t'(ordinals[first+position]);
+          bundle[position].cols = cols[first+position];
+        end
+      end
+      pair.bundle_valid.push_back(valid);
+      pair.bundle_event.push_back(bundle);
+      pair.bundle_pair_end.push_back(first + IssueWidth >= ordinals.size());
+    end
+    return pair;
+  endfunction
+
+  // Bundles go in back to back. With hold_weights the weight sets follow only once the events
+  // of both pairs are queued, so the issue stage sees pair P's tail and pair Q side by side.
+  int unsigned directed_queue_full = 0;
+
+  task automatic run_directed_job(job_c job, bit hold_weights);
+    start_job(job);
+    fork
+      begin
+        foreach (job.pairs[pair_index]) begin
+          pair_c pair = job.pairs[pair_index];
+          foreach (pair.bundle_valid[index]) begin
+            filter_valid = 1'b1;
+            event_valid = pair.bundle_valid[index];
+            events = pair.bundle_event[index];
+            pair_end = pair.bundle_pair_end[index];
+            tag = pair.tag;
+            @(posedge clk);
+            while (!filter_ready) @(posedge clk);
+            last_progress = cycle;
+            @(negedge clk);
+          end
+          if (pair.tag.ctx_end) begin
+            done_expected[pair.tag.ctx_slot] = 1'b1;
+            dones_wanted++;
+          end
+        end
+        filter_valid = 1'b0;
+        event_valid = '0;
+        pair_end = 1'b0;
+      end
+      begin
+        if (hold_weights) begin
+          // Three entries of P and the first bundle of Q
+          while (u_dut.u_issue.queue_count_q < 4'd6) @(negedge clk);
+          directed_queue_full++;
+        end
+        foreach (job.pairs[pair_index]) begin
+          weights_valid = 1'b1;
+          weights = job.pairs[pair_index].weights;
+          @(posedge clk);
+          while (!weights_ready) @(posedge clk);
+          @(negedge clk);
+        end
+        weights_valid = 1'b0;
+      end
+    join
+  endtask
+
+  // Pair P ends with C (ordinal 5, sub-bank 1) behind A (ordinal 4, six columns, split) and B
+  // (ordinal 8, passed over behind A's sub-bank), and pair Q follows at once on rows 2, 4, 5
+  // and 8. Mixing P's tail with Q's events would add the wrong weights to those rows.
+  task automatic directed_pair_end();
+    int unsigned ordinals_p[$];
+    int unsigned ordinals_q[$];
+    col_vec_t    cols_p[$];
+    col_vec_t    cols_q[$];
+    for (int variant = 0; variant < 4; variant++) begin
+      job_c job = new();
+      job.ctx_slot = 2;
+      job.tile_slot = variant % NumTileSlots;
+      ordinals_p = '{4, 8, 5};
+      cols_p = '{8'b0111_1110, 8'b0001_0001, 8'b1000_0000};
+      ordinals_q = '{2, 4, 5, 8};
+      cols_q = '{8'b0000_0011, 8'b1100_0001, 8'b0010_0000, 8'b0000_1100};
+      // Variants 2 and 3 split a five-column A and end P with a two-column C
+      if (variant >= 2) begin
+        cols_p = '{8'b1011_0101, 8'b0100_0010, 8'b0001_1000};
+      end
+      job.pairs.push_back(make_directed_pair(job.ctx_slot, job.tile_slot, ordinals_p, cols_p));
+      job.pairs.push_back(make_directed_pair(job.ctx_slot, job.tile_slot, ordinals_q, cols_q));
+      job.pairs.push_back(make_directed_pair(job.ctx_slot, job.tile_slot, ordinals_p, cols_q[0:2]));
+      job.pairs.push_back(make_pair(job.ctx_slot, job.tile_slot, 1'b1, 1'b1));
+      run_directed_job(job, variant % 2 == 0);
+      while (ctx_busy != '0) @(negedge clk);
+    end
+  endtask
 
   // Weight stream in pair order
   initial begin : weight_driver
@@ -693,6 +815,8 @@ module tb_accum;
       end
     end
     while (ctx_busy != '0) @(negedge clk);
+
+    directed_pair_end();
 
     // Clear in the middle of nothing: fill context 0, clear, and expect every row back at zero
     begin
@@ -741,12 +865,14 @@ module tb_accum;
     end
     if (cover_split == 0 || cover_split_behind == 0 || cover_split_pair_end == 0
         || cover_split_repeat == 0 || cover_passed_over == 0 || cover_four_events == 0
-        || cover_row_repeat == 0) begin
+        || cover_row_repeat == 0 || cover_tail_split == 0 || cover_tail_passed == 0
+        || directed_queue_full != 2) begin
       errors++;
       $display(
-          "ERROR: packing not covered: %0d splits (%0d behind the head, %0d of a pair end, %0d followed by the same row), %0d events passed over, %0d bundles of four events, %0d repeated row reads",
+          "ERROR: packing not covered: %0d splits (%0d behind the head, %0d of a pair end, %0d followed by the same row), %0d events passed over, %0d bundles of four events, %0d repeated row reads, %0d and %0d pair ends behind a split and a passed-over event with the next pair queued, %0d directed cases with both pairs queued",
           cover_split, cover_split_behind, cover_split_pair_end, cover_split_repeat,
-          cover_passed_over, cover_four_events, cover_row_repeat);
+          cover_passed_over, cover_four_events, cover_row_repeat, cover_tail_split,
+          cover_tail_passed, directed_queue_full);
     end
     if (sweeps_seen != 2) begin
       errors++;
@@ -756,9 +882,10 @@ module tb_accum;
       $display("PASS tb_accum: seed %0d, %0d jobs, %0d commit reads, %0d adds, %0d cycles", seed,
                jobs.size() + 2, commits_checked, adds_seen, cycle);
       $display(
-          "tb_accum: %0d splits (%0d behind the head, %0d of a pair end, %0d followed by the same row), %0d events passed over, %0d bundles of four events, %0d repeated row reads",
+          "tb_accum: %0d splits (%0d behind the head, %0d of a pair end, %0d followed by the same row), %0d events passed over, %0d bundles of four events, %0d repeated row reads, %0d and %0d pair ends behind a split and a passed-over event with the next pair queued",
           cover_split, cover_split_behind, cover_split_pair_end, cover_split_repeat,
-          cover_passed_over, cover_four_events, cover_row_repeat);
+          cover_passed_over, cover_four_events, cover_row_repeat, cover_tail_split,
+          cover_tail_passed);
       $finish;
     end else begin
       $display("FAIL tb_accum: %0d errors", errors);
