@@ -1,7 +1,8 @@
 // Row walker of the SPU fetch unit.
 // For each pair job we step through the tile's input rows of the pair's kernel row, read the
-// row table beat that covers the row (one beat holds four rows and stays cached), and request
-// the packet header of every row that has one. Row ops wait in a small queue for their headers.
+// row table beat that covers the row (one beat holds four rows), and request the packet header
+// of every row that has one. Table entries stay cached for the whole item, so only its first
+// pairs wait for table reads. Row ops wait in a small queue for their headers.
 // An end-of-pair marker follows the last row, and columns without a channel get theirs first.
 // A marker behind headers still in flight takes a slot of the read port, so it returns in order
 // with them and the next pair's reads can start at once.
@@ -35,6 +36,15 @@ module esn_fetch_walker
 
   localparam int unsigned RowTokens = 6;
   localparam int unsigned TokenWidth = $clog2(RowTokens + 1);
+  localparam int unsigned TableLines = 8;
+  localparam int unsigned LineWidth = $clog2(TableLines);
+  localparam int unsigned TagWidth = 5 - LineWidth;
+
+  // Row table entries of one beat, only the fields the walker uses
+  typedef struct packed {
+    logic [3:0] valid;
+    logic [3:0][SbufAddrWidth-1:0] offset;
+  } table_line_t;
 
   logic clear;
   assign clear = core_all_clear_i;
@@ -65,9 +75,12 @@ module esn_fetch_walker
   logic [TileRowWidth:0] walk_row_q;
   logic signed [9:0] walk_y_q;
   logic signed [9:0] walk_window_row_q;
-  logic cache_valid_q;
-  logic [4:0] cache_index_q;
-  beat_t cache_beat_q;
+  logic [TableLines-1:0] line_valid_q;
+  logic [TableLines-1:0][TagWidth-1:0] line_tag_q;
+  table_line_t [TableLines-1:0] line_q;
+  logic [4:0] fill_index_q;
+  table_line_t line_fill;
+  table_line_t line_read;
   logic [TokenWidth-1:0] tokens_used_q;
   logic token_free;
 
@@ -99,9 +112,18 @@ module esn_fetch_walker
   );
   assign row_in_map = walk_y_q >= 0 && walk_y_q < $signed({2'b00, cfg.in_height});
   assign table_index = walk_window_row_q[6:2];
-  assign cache_hit = cache_valid_q && cache_index_q == table_index;
-  assign table_valid = cache_beat_q[32*walk_window_row_q[1:0]+31];
-  assign table_offset = cache_beat_q[32*walk_window_row_q[1:0]+:SbufAddrWidth];
+  assign line_read = line_q[table_index[LineWidth-1:0]];
+  assign cache_hit = line_valid_q[table_index[LineWidth-1:0]] &&
+      line_tag_q[table_index[LineWidth-1:0]] == table_index[4:LineWidth];
+  assign table_valid = line_read.valid[walk_window_row_q[1:0]];
+  assign table_offset = line_read.offset[walk_window_row_q[1:0]];
+
+  always_comb begin
+    for (int entry = 0; entry < 4; entry++) begin
+      line_fill.valid[entry]  = sbuf_fetch_read_data_i[32*entry+31];
+      line_fill.offset[entry] = sbuf_fetch_read_data_i[32*entry+:SbufAddrWidth];
+    end
+  end
   assign token_free = tokens_used_q < TokenWidth'(RowTokens);
 
   // End of pair markers
@@ -191,16 +213,18 @@ module esn_fetch_walker
       walk_row_q <= '0;
       walk_y_q <= '0;
       walk_window_row_q <= '0;
-      cache_valid_q <= 1'b0;
-      cache_index_q <= '0;
+      line_valid_q <= '0;
+      line_tag_q <= '0;
+      fill_index_q <= '0;
     end else if (clear) begin
       walk_state_q <= WalkIdle;
       walk_job_q <= '0;
       walk_row_q <= '0;
       walk_y_q <= '0;
       walk_window_row_q <= '0;
-      cache_valid_q <= 1'b0;
-      cache_index_q <= '0;
+      line_valid_q <= '0;
+      line_tag_q <= '0;
+      fill_index_q <= '0;
     end else begin
       if (job_take) begin
         walk_job_q <= pair_walker_job_i;
@@ -214,7 +238,7 @@ module esn_fetch_walker
         WalkStart: begin
           // A new item's table is elsewhere in the ring
           if (walk_job_q.item_first) begin
-            cache_valid_q <= 1'b0;
+            line_valid_q <= '0;
           end
           walk_row_q <= '0;
           walk_y_q <= first_y - $signed({8'b0, cfg.pad}) + $signed({7'b0, walk_job_q.kernel_row});
@@ -235,8 +259,8 @@ module esn_fetch_walker
           if (walk_row_q == window.tile_rows) begin
             walk_state_q <= WalkEnd;
           end else if (walker_read_valid_o && walker_read_kind_o == ReadTable && walk_grant) begin
-            cache_index_q <= table_index;
-            walk_state_q  <= WalkTable;
+            fill_index_q <= table_index;
+            walk_state_q <= WalkTable;
           end else if (row_advance) begin
             walk_row_q <= walk_row_q + 1'b1;
             walk_y_q <= walk_y_q + row_step;
@@ -245,8 +269,9 @@ module esn_fetch_walker
         end
         WalkTable: begin
           if (table_return) begin
-            cache_valid_q <= 1'b1;
-            walk_state_q  <= WalkRow;
+            line_valid_q[fill_index_q[LineWidth-1:0]] <= 1'b1;
+            line_tag_q[fill_index_q[LineWidth-1:0]] <= fill_index_q[4:LineWidth];
+            walk_state_q <= WalkRow;
           end
         end
         WalkEnd: begin
@@ -261,7 +286,7 @@ module esn_fetch_walker
 
   always_ff @(posedge clk_i) begin
     if (table_return) begin
-      cache_beat_q <= sbuf_fetch_read_data_i;
+      line_q[fill_index_q[LineWidth-1:0]] <= line_fill;
     end
   end
 
