@@ -336,7 +336,12 @@ one finished item waits like this at a time. A second item-end marker waits
 in the dispatcher until the first item is acknowledged.
 
 Within an item, the walker starts the next pair's table and header reads as
-soon as it has requested the current pair's last header. The end-of-pair
+soon as it has requested the current pair's last header. It keeps the row
+valid bits and offsets of up to eight table beats, placed by the low three
+bits of the beat index and cleared at the item's first job, so only the
+first pair of an item to reach a beat waits for it. A table read stalls the
+walker for four cycles (grant, request register and two cycles of S-Buffer
+latency), and the target layer's window needs five beats per pair. The end-of-pair
 marker then takes one slot of the read port without going to the S-Buffer,
 so it returns from the read pipeline in order with the headers ahead of it.
 A marker with nothing in flight ahead of it goes straight into the header
@@ -353,8 +358,9 @@ Part                     Work
                          tag and the row walker's job (two, four and two
                          entries), releases W-Buffer slots, takes and
                          acknowledges items
-``esn_fetch_walker``     reads row table beats (one cached) and packet
-                         headers, at most six rows in flight
+``esn_fetch_walker``     reads row table beats (up to eight kept for the
+                         item) and packet headers, at most six rows in
+                         flight
 ``esn_fetch_header``     five stages from a packet header to the bit offset,
                          codeword count and beat span of each column
 ``esn_fetch_dispatch``   queues rows at the decoders, broadcasts data beats
@@ -441,6 +447,104 @@ visible head at or above it or is at ``end_of_pair``. When every stream's
 first unconsumed entry is ``end_of_pair``, it pops them all with the tag,
 and emits ``pair_end`` with the tag (with the pair's last events or alone).
 Streams advance only when the output is accepted.
+
+Pair change
+~~~~~~~~~~~
+
+A pair change is the time an SPU loses between the last event of one pair
+and the first event of the next. The performance monitor counts a cycle as a
+pair change when the launch holds the next pair's tag but no stream shows an
+event of it yet, or when there is no tag while the pair sequencer reads a
+block.
+
+The fetch unit is a chain of stages, and each one can work on a later pair
+than the stage behind it. The table gives what one pair costs in each stage
+when nothing waits, and how far the stage can run ahead of the launch.
+
+=================  ==========================================  ==========================
+Stage              Cycles per pair                             Runs ahead through
+=================  ==========================================  ==========================
+pair sequencer     11: start, nine W-Buffer reads (header      tag queue (4), weight sets
+                   first), commit. The walker's job is         (2 here and 3 in the
+                   queued in cycle 2, when the header beat     accumulator), job queue
+                   returns, and the tag and weight set in      (2)
+                   cycle 10.
+row walker         1 to set up, 4 per table read, 1 per        six row tokens
+                   header read on a free read-port cycle,
+                   1 for the end-of-pair marker. The next
+                   job is taken in the marker's cycle.
+header pipeline    3 from grant to data, then 5 stages, so a   six row records
+                   row reaches the dispatcher 8 cycles after
+                   its header read at the earliest
+dispatcher         1 per row record and 1 per broadcast        decoder queues and four
+                   beat. Broadcast and private reads go        beat slots per decoder
+                   ahead of the walker on the read port.
+gap decoder        rows back to back. The end-of-pair entry    24-entry stream FIFO
+                   costs two decode cycles, one for the
+                   marker and one to load the next row, and
+                   a group reaches the stream head 5 cycles
+                   after it issues.
+launch             0. The end markers are popped with the
+                   pair end, and the next pair's heads are
+                   visible in the next cycle.
+=================  ==========================================  ==========================
+
+So when the launch is the slowest stage, the stages behind it are held back
+with the next pair's first rows already decoded, and the pair change costs
+nothing. A trace of SPU 0 on the target layer shows this. Between job cycles
+2,600 and 4,900, 33 of 43 pair boundaries went from the pair end to the next
+pair's events in the next cycle and the other 10 lost one cycle each.
+
+The cost comes from the two cases where the launch is not the slowest stage.
+
+- At the layer start the pass's weights are still arriving, and every pair
+  waits for its block. The whole chain is then exposed, and in the trace a
+  pair's first events came 28 cycles after its block read started, or 33
+  when the walker first had to read the item's table beats. The 17 pair
+  boundaries before job cycle 2,600 lost about 600 cycles in all.
+- At high sparsity the launch needs only a few cycles per pair, while the
+  read port serves one beat per cycle to table, header, marker and broadcast
+  reads. At 99% sparsity a pair takes about 21 cycles of reads, so the
+  launch waits 3 to 28 cycles (median 12) at each pair boundary.
+
+Keeping the item's table entries removes the table reads of every pair but
+the first to reach each beat, which is the only part of the chain that was
+changed. The item acknowledge is not affected. A kept entry is a copy, the
+ring reads of an item still all come before its end marker, and the entries
+are cleared before the next item's first row is walked. These figures were
+measured before and after:
+
+=========================================  ===========  ===========  ==========================
+Figure                                     Before       After        Measured by
+=========================================  ===========  ===========  ==========================
+target layer, adds per 512 x cycles        0.342        0.342        ``make tb-perf_target``
+target layer, job cycles                   20,512       20,510       ``make tb-perf_target``
+target layer, pair change share            0.040        0.037        ``make tb-perf_target``
+skewed contexts, SPU utilization           0.871        0.871        ``make tb-perf_skew``
+sparsity 50%, cycles                       74,546       74,546       ``make test-sparsity``
+sparsity 90%, cycles                       20,613       20,607       ``make test-sparsity``
+sparsity 95%, cycles                       20,504       20,482       ``make test-sparsity``
+sparsity 95%, pair change share            0.17         0.133        ``make test-sparsity``
+sparsity 95%, SPU utilization              0.697        0.637        ``make test-sparsity``
+sparsity 99%, cycles                       20,452       20,417       ``make test-sparsity``
+sparsity 99%, pair change share            0.42         0.319        ``make test-sparsity``
+sparsity 99%, SPU utilization              0.587        0.488        ``make test-sparsity``
+=========================================  ===========  ===========  ==========================
+
+Adds per peak did not drop at any sparsity (0.473, 0.343, 0.174 and 0.035
+after). The lower utilization at 95% and 99% is the same work done in fewer
+busy cycles, and the SPUs now wait longer for window items instead (0.345
+and 0.494 of their cycles), so the job hardly shortens.
+
+The before figures are those of the design without the kept table entries,
+as measured by the same targets. Three overlaps were left for later work.
+The walker's table and header reads depend on the window and the kernel row
+but not on the block, so they could start while the block is still on its
+way and take the channels later in the header pipeline, which would shorten
+the layer start. The decoder's end-of-pair entry could ride on the row's last
+group if the stream FIFO took five entries per cycle. Pairs of the same
+kernel row read the same packet headers again, which a header cache would
+save at high sparsity.
 
 im2col and mask filter
 ~~~~~~~~~~~~~~~~~~~~~~
