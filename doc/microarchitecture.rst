@@ -336,16 +336,19 @@ one finished item waits like this at a time. A second item-end marker waits
 in the dispatcher until the first item is acknowledged.
 
 Within an item, the walker starts the next pair's table and header reads as
-soon as it has requested the current pair's last header. It keeps the row
-valid bits and offsets of up to eight table beats, placed by the low three
-bits of the beat index and cleared at the item's first job, so only the
-first pair of an item to reach a beat waits for it. A table read stalls the
-walker for four cycles (grant, request register and two cycles of S-Buffer
-latency), and the target layer's window needs five beats per pair. The end-of-pair
+soon as it has requested the current pair's last header. The end-of-pair
 marker then takes one slot of the read port without going to the S-Buffer,
 so it returns from the read pipeline in order with the headers ahead of it.
 A marker with nothing in flight ahead of it goes straight into the header
 pipeline.
+
+A table read stalls the walker for four cycles (grant, request register and
+two cycles of S-Buffer latency), and a pair of the target layer covers two or
+three table beats. The walker therefore keeps the row valid bits and offsets
+of up to eight table beats, placed by the low three bits of the beat index
+and cleared at the item's first job, so only the first pair of an item to
+reach a beat waits for it. A longer window (more than 32 rows) reads again
+the beats that share a place.
 
 The fetch unit (``esn_fetch``) is built from four parts that hand work to
 each other through small queues:
