@@ -210,6 +210,8 @@ int esn_scenario_build(const char *spec, unsigned int seed) {
     return 1;
   }
   bench.snapshot = esn_image_copy(bench.live);
+  esn_reads_clear();
+  esn_reads_plan_chain(bench.snapshot, bench.scenario.chain_base, 0);
   if (bench.scenario.fault.active && resolve_fault(&bench.scenario.fault)) return 1;
   if (run_expectation()) return 1;
   printf("esn_scenario_build: %u layers, chain at 0x%08x, expect code %u after %u layers\n",

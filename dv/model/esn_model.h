@@ -245,6 +245,16 @@ void esn_dpi_set_fault(uint32_t addr, int is_write, uint32_t resp);
 uint32_t esn_expect_result_reg(const esn_model_result *result, uint32_t chain_base, uint32_t offset,
                                int *known);
 
+/* Structures a chain must read (esn_reads.c). The last four are DPI-C functions of both
+   testbenches. */
+
+void esn_reads_clear(void);
+void esn_reads_plan_chain(const esn_image *image, uint32_t chain_base, int counts);
+void esn_reads_begin(unsigned int chain_base);
+int esn_reads_note(unsigned int addr, unsigned int beats);
+void esn_reads_freeze(void);
+int esn_reads_check(unsigned int layers_done, int counts_sent);
+
 /* Comparison of a written memory against the expectation */
 
 uint32_t esn_compare_images(const esn_image *actual, const esn_image *expected,

@@ -701,6 +701,72 @@ static void test_dpi(void) {
   CHECK(esn_read_check(esn_scenario_chain_base() - 0x100000u, 2) == 2, "both beats below every structure count");
 }
 
+/* Structures read in full, past their end and outside a chain's use */
+static void read_area(const esn_area *area, uint32_t bytes, int *bad) {
+  for (uint32_t offset = 0; offset < bytes; offset += 16u * 16u) {
+    uint32_t beats = (bytes - offset) / 16u < 16u ? (bytes - offset) / 16u : 16u;
+    *bad += esn_reads_note(area->base + offset, beats);
+  }
+}
+
+static void test_reads(void) {
+  CHECK(esn_scenario_build("h=8 w=8 cin=16 cout=32 k=3 pruned=0x2; cout=16 k=1", 3) == 0, "scenario builds");
+  const esn_area_list *areas = &esn_dpi_scenario()->areas;
+  const esn_image *image = esn_dpi_live_image();
+  uint32_t chain_base = esn_scenario_chain_base();
+  const esn_area *empty_block = NULL, *first_weights = NULL;
+
+  for (int skip = 0; skip < 2; skip++) {
+    int bad = 0;
+    esn_reads_begin(chain_base);
+    for (size_t index = 0; index < areas->count; index++) {
+      const esn_area *area = &areas->items[index];
+      if (area->kind == ESN_AREA_DESCRIPTOR || area->kind == ESN_AREA_ROWPTR) read_area(area, area->bytes, &bad);
+      if (area->kind == ESN_AREA_WEIGHT) {
+        if (!first_weights) first_weights = area;
+        if (skip && area == first_weights) {
+          esn_area rest = *area;
+          bad += esn_reads_note(area->base + 16u, 15u);
+          rest.base += 256u;
+          read_area(&rest, area->bytes - 256u, &bad);
+        } else {
+          read_area(area, area->bytes, &bad);
+        }
+      }
+      if (area->kind == ESN_AREA_MASK) {
+        const esn_area *table = NULL;
+        for (size_t other = 0; other < areas->count; other++)
+          if (areas->items[other].kind == ESN_AREA_ROWPTR && areas->items[other].layer == area->layer &&
+              areas->items[other].block == area->block)
+            table = &areas->items[other];
+        uint32_t total = esn_image_read32(image, table->base + 4u * 8u);
+        if (!total && area->layer == 0) empty_block = area;
+        read_area(area, (4u * total + 15u) & ~15u, &bad);
+      }
+    }
+    CHECK(bad == 0, "whole structures read in bursts of up to 16 beats break no rule (%d beats)", bad);
+    esn_reads_freeze();
+    int missing = esn_reads_check(2, 0);
+    CHECK(skip ? missing == 1 : missing == 0, "%s: %d required beats not read", skip ? "one weight header skipped"
+                                                                                     : "every structure read",
+          missing);
+  }
+
+  esn_reads_begin(chain_base);
+  CHECK(empty_block && esn_reads_note(empty_block->base, 1) == 1, "a mask read of a block without entries is past its end");
+  CHECK(esn_reads_note(chain_base, 9) == 1, "a ninth descriptor beat leaves the descriptor");
+  CHECK(esn_reads_note(first_weights->base + first_weights->bytes - 16u, 2) == 1, "a read past the weights is caught");
+  esn_reads_freeze();
+  CHECK(esn_reads_check(1, 0) > 0, "a use that read one descriptor beat misses the rest of layer 0");
+  CHECK(esn_reads_check(0, 0) == 1, "a second check of the same use fails");
+  esn_reads_note(chain_base, 1);
+  esn_reads_freeze();
+  CHECK(esn_reads_check(0, 0) == 1, "reads with no chain started fail the check");
+  esn_reads_begin(chain_base + 16u);
+  esn_reads_freeze();
+  CHECK(esn_reads_check(0, 0) == 1, "a chain that is not in the scenario fails the check");
+}
+
 int main(void) {
   test_gap_code();
   test_neuron();
@@ -711,6 +777,7 @@ int main(void) {
   test_descriptor();
   test_generator();
   test_dpi();
+  test_reads();
   printf("model-test: %d checks, %d failed, %s\n", checks, failures, failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }

@@ -38,6 +38,8 @@ unsigned int esn_sensor_class_words(void);
 unsigned int esn_sensor_class_word(unsigned int index);
 int esn_sensor_stream(const char *spec, unsigned int seed);
 int esn_sensor_stream_next(uint64_t *word, unsigned int *delay, int *aimed, int *offset);
+int esn_sensor_read_check(unsigned int addr, unsigned int beats, int chain);
+int esn_sensor_first_input_read(unsigned int addr, unsigned int beats, int chain);
 
 #ifdef __cplusplus
 }
@@ -64,8 +66,12 @@ static struct {
   esn_image *expected;
   esn_image *before_chain;
   esn_area_list areas;
+  size_t areas_end[CHAINS];
   uint32_t chain_base[CHAINS];
   uint32_t layers;
+  int class_layer;
+  uint64_t outputs_read;
+  uint32_t reads_reported;
   int chain;
   int model_status;
   esn_model_result result;
@@ -162,7 +168,23 @@ int esn_sensor_build(const char *spec, unsigned int seed) {
   for (uint32_t chain = 1; chain < CHAINS; chain++)
     sensor.chain_base[chain] = relocate_chain(live, scenario->chain_base, scenario->layers, chain * distance);
   copy_bytes(live, first.in_base, first.in_base + APB_CHAIN * distance, first.timesteps * first.in_t_stride);
-  for (uint32_t chain = 0; chain < CHAINS; chain++) relocate_areas(&scenario->areas, chain * distance);
+  for (uint32_t chain = 0; chain < CHAINS; chain++) {
+    relocate_areas(&scenario->areas, chain * distance);
+    sensor.areas_end[chain] = sensor.areas.count;
+  }
+
+  /* The class counts that a chain reads back are those of its last classifier layer */
+  sensor.class_layer = -1;
+  uint32_t addr = scenario->chain_base;
+  for (uint32_t layer = 0; layer < sensor.layers; layer++) {
+    esn_descriptor desc;
+    for (uint32_t word = 0; word < ESN_DESC_WORDS; word++) words[word] = esn_image_read32(live, addr + 4u * word);
+    esn_descriptor_unpack(words, &desc);
+    if (desc.classifier) sensor.class_layer = (int)layer;
+    addr = desc.next;
+  }
+  esn_reads_clear();
+  for (uint32_t chain = 0; chain < CHAINS; chain++) esn_reads_plan_chain(live, sensor.chain_base[chain], 1);
 
   sensor.settings.width = first.in_width;
   sensor.settings.height = first.in_height;
@@ -271,6 +293,7 @@ int esn_sensor_chain_start(unsigned int chain) {
   sensor.before_chain = esn_image_copy(sensor.expected);
   esn_model_result_free(&sensor.result);
   sensor.chain = (int)chain;
+  sensor.outputs_read = 0;
   sensor.stop_code = 0;
   sensor.stop_counts_known = 0;
   sensor.idle_flush = 0;
@@ -401,6 +424,66 @@ unsigned int esn_sensor_expect_result(unsigned int offset, int *known) {
     default: break;
   }
   *known = 0;
+  return 0;
+}
+
+/* Reads of the running chain. A chain reads its own descriptors and input regions, the output
+   regions of each layer but its last, the weights, masks and tables that the three chains share,
+   and the class counts of its last classifier layer, which it reads back for m_axis_cls.
+   Membranes, guard bands, another chain's structures and memory outside every structure are
+   never read, and nothing is read while no chain runs. */
+int esn_sensor_read_check(unsigned int addr, unsigned int beats, int chain) {
+  int bad = 0;
+  for (uint32_t beat = 0; beat < beats; beat++) {
+    uint32_t beat_addr = (addr & ~15u) + BEAT * beat;
+    const esn_area *area = esn_area_find(&sensor.areas, beat_addr);
+    const char *why = NULL;
+    if (chain < 0 || chain >= (int)CHAINS) {
+      why = "read while no chain runs";
+    } else if (area) {
+      size_t index = (size_t)(area - sensor.areas.items);
+      int owner = 0;
+      while (owner < (int)CHAINS - 1 && index >= sensor.areas_end[owner]) owner++;
+      if (owner != chain)
+        why = "a structure of another chain";
+      else if (area->kind == ESN_AREA_OUTPUT && area->layer + 1 >= (int)sensor.layers)
+        why = "the output of the last layer";
+      else if (area->kind == ESN_AREA_COUNT && area->layer != sensor.class_layer)
+        why = "class counts that no frame sends";
+      else if (area->kind != ESN_AREA_DESCRIPTOR && area->kind != ESN_AREA_INPUT && area->kind != ESN_AREA_OUTPUT &&
+               area->kind != ESN_AREA_COUNT)
+        why = "written, never read";
+    } else {
+      area = esn_area_find(&esn_dpi_scenario()->areas, beat_addr);
+      if (!area || (area->kind != ESN_AREA_WEIGHT && area->kind != ESN_AREA_MASK && area->kind != ESN_AREA_ROWPTR))
+        why = "outside every structure of the chains";
+    }
+    if (!why) continue;
+    if (!bad && sensor.reads_reported < REPORT_LIMIT) {
+      char text[160];
+      esn_area_describe(area, sensor.expected, beat_addr, text, sizeof text);
+      printf("esn_sensor_read_check: chain %d, burst at 0x%08x: beat 0x%08x (%s) is %s\n", chain, addr, beat_addr,
+             text, why);
+      sensor.reads_reported++;
+    }
+    bad++;
+  }
+  return bad;
+}
+
+/* 1 for the first read of a layer's input that is the previous layer's output in this chain */
+int esn_sensor_first_input_read(unsigned int addr, unsigned int beats, int chain) {
+  if (chain < 0 || chain >= (int)CHAINS) return 0;
+  for (uint32_t beat = 0; beat < beats; beat++) {
+    const esn_area *area = esn_area_find(&sensor.areas, (addr & ~15u) + BEAT * beat);
+    if (!area || area->kind != ESN_AREA_OUTPUT || area->layer < 0 || area->layer >= 63) continue;
+    size_t index = (size_t)(area - sensor.areas.items);
+    if (index < (chain ? sensor.areas_end[chain - 1] : 0u) || index >= sensor.areas_end[chain]) continue;
+    uint64_t layer_bit = 1ull << area->layer;
+    if (sensor.outputs_read & layer_bit) continue;
+    sensor.outputs_read |= layer_bit;
+    return 1;
+  }
   return 0;
 }
 

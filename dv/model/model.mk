@@ -6,7 +6,8 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -std=c99 -Wall -Wextra -Werror -Iinclude
 
 # C files the top-level testbench adds to its Verilator build
-MODEL_SRCS := $(addprefix $(MODEL_DIR)/,esn_image.c esn_model.c esn_check.c esn_scenario.c esn_dpi.c)
+MODEL_SRCS := $(addprefix $(MODEL_DIR)/,esn_image.c esn_model.c esn_check.c esn_reads.c esn_scenario.c \
+  esn_dpi.c)
 MODEL_HDRS := $(MODEL_DIR)/esn_model.h
 
 # The register table of include/esn_regs.h, linked into both top-level testbenches

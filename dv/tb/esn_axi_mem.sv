@@ -59,6 +59,7 @@ module esn_axi_mem #(
   int unsigned read_latency = 250;
   int unsigned write_latency = 40;
   int unsigned backpressure = 0;
+  int unsigned read_hold = 0;
 
   // Traffic statistics for the test sequences
   longint unsigned read_bursts = 0;
@@ -89,6 +90,11 @@ module esn_axi_mem #(
     if (write_latency < 1) write_latency = 1;
     if (backpressure > 95) backpressure = 95;
   end
+
+  // arready stays low for the next cycles, as a busy interconnect would hold it
+  function automatic void hold_reads(input int unsigned cycles);
+    read_hold = cycles;
+  endfunction
 
   function automatic bit gap();
     return backpressure != 0 && ($urandom % 100) < backpressure;
@@ -193,7 +199,8 @@ module esn_axi_mem #(
         write_beats_pending.push_back('{data: s_axi_wdata_i, strb: s_axi_wstrb_i,
                                       last: s_axi_wlast_i});
 
-      s_axi_arready_o <= read_queue.size() < ReadQueueDepth && !gap();
+      s_axi_arready_o <= read_queue.size() < ReadQueueDepth && !gap() && read_hold == 0;
+      if (read_hold != 0) read_hold--;
       s_axi_awready_o <= write_queue.size() < WriteQueueDepth && !gap();
       s_axi_wready_o  <= write_beats_pending.size() < WriteBeatDepth && !gap();
 

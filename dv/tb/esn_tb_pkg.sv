@@ -32,6 +32,18 @@ package esn_tb_pkg;
     output int mapped
   );
 
+  // Descriptors, tables, masks and weights against what each use of a chain must read
+  import "DPI-C" function void esn_reads_begin(input int unsigned chain_base);
+  import "DPI-C" function int esn_reads_note(
+    input int unsigned addr,
+    input int unsigned beats
+  );
+  import "DPI-C" function void esn_reads_freeze();
+  import "DPI-C" function int esn_reads_check(
+    input int unsigned layers_done,
+    input int counts_sent
+  );
+
   // Register offsets
   localparam int unsigned RegId = 32'h000;
   localparam int unsigned RegCtrl = 32'h004;

@@ -36,7 +36,8 @@ SENSOR_MODEL_LIB := $(SENSOR_BUILD)/libesn_sensor_model.a
 # esn_sensor_dpi.c), +window and +idle the binner settings and +cls_bp the backpressure on
 # m_axis_cls in percent. +held=1 fails the test unless a word was held with both sets full,
 # and +wrap=1 unless a window crossed 2^32. +abort_class=1 aborts after the first class word
-# instead of after +after_reads read bursts. +status_every=N compares the binner counters and
+# instead of after +after_reads read bursts, and +reset_class=1 resets the block while a class word
+# is presented instead of at a random point of a chain. +status_every=N compares the binner counters and
 # BIN_STATUS every N words while the stream runs, and +probe=1 reads BIN_WINDOWS in and after
 # each idle close that a word is aimed at and expects the close to show from the cycle after it
 # (a reading, the interface does not say when the counter changes). +results=0 leaves the
@@ -47,6 +48,7 @@ TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sens
   sensor_reenable sensor_enable_running sensor_scan_error_running sensor_class_error \
   sensor_abort_scan sensor_idle_close sensor_counters_live sensor_result_race sensor_header \
   sensor_class_read_error
+TB_SENSOR_TESTS += sensor_reset_class
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
 # Known failures, one reason each (none at present)
@@ -93,6 +95,9 @@ TB_ARGS_sensor_abort_class := +verilator+seed+115 +test=abort +abort_class=1 +se
   +stream="words=600 step=2 gap=30"
 TB_ARGS_sensor_reset := +verilator+seed+112 +test=reset +seed=112 +window=100 \
   +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=8"
+# Reset while the first class word of a chain is presented, with heavy backpressure on the frame
+TB_ARGS_sensor_reset_class := +verilator+seed+130 +test=reset +reset_class=1 +seed=130 +window=100 \
+  +cls_bp=80 +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=8"
 TB_ARGS_sensor_race := +verilator+seed+113 +test=race +seed=113 +window=100 +cls_bp=0 \
   +spec="$(SENSOR_CHAIN)" +stream="words=60 step=4 gap=1" +stream2="words=40 step=6 gap=0"
 TB_ARGS_sensor_scan_error := +verilator+seed+114 +test=scan_error +seed=114 +window=100 \

@@ -21,9 +21,10 @@ TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(MODEL_SRCS) $(H
 TB_MODEL_LIB ?= $(TB_BUILD)/libesn_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (chain, regs,
-# busy, repeat, abort, reset), +spec lists the chains separated by '|', and
-# +seed, +latency, +bp, +timeout and +verilator+seed (random flop and RAM
-# contents at time zero) are fixed per test.
+# busy, repeat, abort, reset, reset_points, header, abort_states, reset_states, abort_held),
+# +read_hold the cycles that abort_held holds the descriptor AR after START, +spec lists the
+# chains separated by '|', and +seed, +latency, +bp, +timeout and +verilator+seed (random flop
+# and RAM contents at time zero) are fixed per test.
 TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pads \
   top_k5_pads top_k7_pads top_code_widths top_channels top_channels_narrow top_channels_wide \
   top_maps top_classifier_1x1 top_timesteps top_latency_bp top_streams top_sparsity \
@@ -35,6 +36,7 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_maps_1x1 top_layer_change top_next_desc top_next_read_err top_next_masktable \
   top_abort_next top_first_tile top_decoder_queue top_header top_timesteps_mid top_abort_states \
   top_reset_states top_matrix_short_k1 top_matrix_short_k3 top_matrix_short_k5 top_matrix_short_k7
+TB_TESTS += top_abort_desc_held
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
@@ -180,6 +182,9 @@ TB_AIMED := +latency=6 +wlatency=4 +spec="@desc=height h=4 w=4 | h=5 w=5 cin=16 
   cout=10 k=1 | h=4 w=4 cin=16 cout=16 t=1 k=1"
 TB_ARGS_top_abort_states := +verilator+seed+62 +test=abort_states +seed=62 $(TB_AIMED)
 TB_ARGS_top_reset_states := +verilator+seed+63 +test=reset_states +seed=63 $(TB_AIMED)
+# ABORT at each cycle while the memory holds the descriptor AR for 12 cycles after START
+TB_ARGS_top_abort_desc_held := +verilator+seed+137 +test=abort_held +seed=137 +read_hold=12 +latency=6 \
+  +wlatency=4 +spec="h=4 w=4 cin=16 cout=16 t=1 k=1"
 TB_ARGS_top_busy := +verilator+seed+41 +test=busy +seed=41 +bp=20 \
   +spec="h=12 w=12 cin=32 cout=32 t=2; cout=16"
 TB_ARGS_top_repeat := +verilator+seed+42 +test=repeat +seed=42 \

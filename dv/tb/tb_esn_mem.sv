@@ -80,6 +80,7 @@ module tb_esn_mem;
   int unsigned reset_count;
   longint unsigned aim_early;
   longint unsigned aim_late;
+  int unsigned read_hold;
 
   // Chain state
   logic [31:0] chain_base;
@@ -116,6 +117,9 @@ module tb_esn_mem;
     if (rst_ni && m_axi_arvalid && m_axi_arready) begin
       if (esn_read_check(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0)
         tb_error($sformatf("read burst at 0x%08x holds data that the chain must not read", m_axi_araddr));
+      if (esn_reads_note(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0)
+        tb_error($sformatf("read burst at 0x%08x runs past the end of a descriptor, table, mask stream or weights",
+                           m_axi_araddr));
       if (esn_first_input_read(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0 && !u_memory.writes_idle())
         tb_error($sformatf("input read at 0x%08x while a write of the layer before waits for its response",
                            m_axi_araddr));
@@ -243,13 +247,25 @@ module tb_esn_mem;
              expected_layers, expected_events, expected_adds);
   endtask
 
-  task automatic start_chain(input logic [31:0] ctrl);
+  // A nonzero read_hold keeps arready low from the START write until read_hold cycles after
+  // its pready cycle
+  task automatic start_chain(input logic [31:0] ctrl, input int unsigned read_hold = 0);
     reg_write(RegChainBase, chain_base);
     reg_write(RegIrqEnable, IrqChainEnd);
     u_memory.clear_errors();
+    if (read_hold != 0) u_memory.hold_reads(read_hold + 3);
     reg_write(RegCtrl, ctrl);
     start_cycle   = cycle;
+    esn_reads_begin(chain_base);
     flushing_seen = 1'b0;
+  endtask
+
+  // The structures of every layer that the chain completed must have been read in full
+  task automatic check_reads(input logic [31:0] layers);
+    esn_reads_freeze();
+    if (esn_reads_check(layers, 0) != 0)
+      tb_error($sformatf("the chain completed %0d layers without reading all of their descriptors, tables, masks and weights",
+                         layers));
   endtask
 
   // End of chain by interrupt, or by STATUS alone when the interrupt is already up or disabled
@@ -392,6 +408,8 @@ module tb_esn_mem;
             "SPU_BUSY%0d %0d above CYCLES %0d", spu, snapshot(RegSpuBusy0 + spu * 4), busy_cycles));
     if (adds > busy_cycles * PeakAddsPerCycle)
       tb_error($sformatf("ADDS %0d above the peak for %0d cycles", adds, busy_cycles));
+
+    check_reads(snapshot(RegLayersDone));
 
     // Memory written by the chain
     mismatches = esn_scenario_check();
@@ -656,6 +674,7 @@ module tb_esn_mem;
 
     reg_write(RegCtrl, CtrlStart | CtrlAbort);
     start_cycle = cycle;
+    esn_reads_begin(chain_base);
     reg_expect(RegLayersDone, '0, '1, "LAYERS_DONE right after START");
     wait_chain_end(1'b0);
     check_chain_end(1'b0);
@@ -693,6 +712,7 @@ module tb_esn_mem;
       tb_error($sformatf(
                "%0d bytes differ from the model outside the aborted layer %0d", mismatches, layers
                ));
+    check_reads(layers);
     reg_write(RegIrqStatus, IrqMemBits);
 
     start_chain(CtrlStart);
@@ -734,6 +754,7 @@ module tb_esn_mem;
     wait_reset_exit();
     reg_write(RegCtrl, CtrlStart);
     start_cycle = cycle;
+    esn_reads_begin(chain_base);
     wait_chain_end(1'b0);
     check_chain_end(1'b0);
     check_irq_line(snapshot(RegIrqStatus));
@@ -759,6 +780,7 @@ module tb_esn_mem;
       else begin
         reg_write(RegCtrl, CtrlStart);
         start_cycle = cycle;
+        esn_reads_begin(chain_base);
       end
       after_reads  = 0;
       after_writes = 0;
@@ -770,6 +792,7 @@ module tb_esn_mem;
       if (point % 2 == 0) begin
         reg_write(RegCtrl, CtrlStart);
         start_cycle = cycle;
+        esn_reads_begin(chain_base);
       end else begin
         reg_expect(RegStatus, '0, '1, "STATUS in the first cycle after reset");
         if (apb_last_waits != 1)
@@ -781,6 +804,7 @@ module tb_esn_mem;
                    ));
         reg_write(RegCtrl, CtrlStart);
         start_cycle = cycle;
+        esn_reads_begin(chain_base);
       end
       if (!u_memory.idle()) tb_error("AXI memory not idle after reset");
       wait_chain_end(1'b0);
@@ -802,6 +826,7 @@ module tb_esn_mem;
     u_memory.clear_errors();
     reg_write(header_offset("CTRL"), esn_header_value(HeaderCtrlStart));
     start_cycle = cycle;
+    esn_reads_begin(chain_base);
     reg_read(header_offset("STATUS"), value);
     if ((value & esn_header_value(HeaderStatusBusy)) == 0)
       tb_error($sformatf("STATUS 0x%08x after START, the header's BUSY bit is clear", value));
@@ -816,6 +841,7 @@ module tb_esn_mem;
     layers = value;
     if (esn_scenario_check_partial(layers) != 0)
       tb_error($sformatf("memory differs from the model outside the aborted layer %0d", layers));
+    check_reads(layers);
     reg_write(header_offset("IRQ_STATUS"), '1);
 
     start_chain(CtrlStart);
@@ -897,6 +923,7 @@ module tb_esn_mem;
       if ((irq_status & IrqChainEnd) != (code == 0 ? IrqDone : IrqError))
         tb_error($sformatf("code %0d with IRQ_STATUS 0x%0x", code, irq_status));
     end
+    check_reads(layers);
     reg_write(RegIrqStatus, IrqMemBits);
   endtask
 
@@ -961,6 +988,45 @@ module tb_esn_mem;
     $display("[%0d] %0d aimed %s", cycle, trials, use_reset ? "resets" : "aborts");
   endtask
 
+  // ABORT while the memory holds the descriptor read's AR, at each cycle from START to past the
+  // end of the hold, then the chain whole. The chain cannot end within the hold, so every ABORT
+  // must stop it before any layer is done.
+  task automatic test_abort_held_descriptor();
+    logic [31:0] irq_status;
+    logic [31:0] code;
+    logic [31:0] address;
+    logic [31:0] layers;
+    longint unsigned request_cycle;
+
+    build_chain(0);
+    for (int unsigned offset = 0; offset <= read_hold + 4; offset++) begin
+      start_chain(CtrlStart, read_hold);
+      repeat (offset) @(posedge clk_i);
+      reg_write(RegCtrl, CtrlAbort);
+      request_cycle = cycle - start_cycle;
+      wait_chain_end(1'b1);
+      if (!u_memory.idle()) tb_error("AXI bursts still in flight after the ABORT");
+      reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after the ABORT");
+      reg_read(RegIrqStatus, irq_status);
+      reg_read(RegErrCode, code);
+      reg_read(RegErrAddr, address);
+      reg_read(RegLayersDone, layers);
+      $display("[%0d] ABORT %0d cycles after START with AR held %0d cycles: code %0d, IRQ_STATUS 0x%0x, %0d read bursts",
+               cycle, request_cycle, read_hold, code, irq_status, u_memory.read_bursts);
+      if (code != ErrAborted || (irq_status & IrqChainEnd) != IrqAborted || address != 0 || layers != 0)
+        tb_error($sformatf("ABORT during the held descriptor read: code %0d IRQ_STATUS 0x%0x ERR_ADDR 0x%08x LAYERS_DONE %0d",
+                           code, irq_status, address, layers));
+      if (esn_scenario_check_partial(0) != 0) tb_error("memory changed by a chain aborted before its descriptor");
+      check_reads(layers);
+      reg_write(RegIrqStatus, IrqMemBits);
+    end
+
+    start_chain(CtrlStart, read_hold);
+    wait_chain_end(1'b1);
+    check_chain_end(1'b1);
+    check_irq_line(snapshot(RegIrqStatus));
+  endtask
+
   // +abort_at=KIND:LAYER aborts after_cycles after the first read of that area of that layer,
   // KIND being desc, rowptr, mask or weight
   function automatic void parse_abort_area(string text);
@@ -1016,6 +1082,7 @@ module tb_esn_mem;
     if (!$value$plusargs("resets=%d", reset_count)) reset_count = 4;
     if (!$value$plusargs("aim_early=%d", aim_early)) aim_early = 48;
     if (!$value$plusargs("aim_late=%d", aim_late)) aim_late = 24;
+    if (!$value$plusargs("read_hold=%d", read_hold)) read_hold = 12;
     if (after_cycles == 0 && after_reads == 0 && after_writes == 0 && abort_at == "") after_reads = 24;
     split_chains(spec_list);
 
@@ -1042,6 +1109,7 @@ module tb_esn_mem;
       "header": test_header();
       "abort_states": test_aimed(1'b0);
       "reset_states": test_aimed(1'b1);
+      "abort_held": test_abort_held_descriptor();
       default: begin
         tb_error($sformatf("unknown test kind %s", test_kind));
         finish_test();
@@ -1050,7 +1118,7 @@ module tb_esn_mem;
     if (perf_kind != "") report_performance();
 
     // Remaining chains back to back
-    if (test_kind != "regs" && test_kind != "abort_states" && test_kind != "reset_states") begin
+    if (test_kind != "regs" && test_kind != "abort_states" && test_kind != "reset_states" && test_kind != "abort_held") begin
       for (int index = 1; index < chain_specs.size(); index++) begin
         if (test_kind == "repeat") test_repeat(32'(index));
         else run_chain(32'(index), CtrlStart);

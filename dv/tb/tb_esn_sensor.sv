@@ -116,6 +116,16 @@ module tb_esn_sensor;
     output int aimed,
     output int offset
   );
+  import "DPI-C" function int esn_sensor_read_check(
+    input int unsigned addr,
+    input int unsigned beats,
+    input int chain
+  );
+  import "DPI-C" function int esn_sensor_first_input_read(
+    input int unsigned addr,
+    input int unsigned beats,
+    input int chain
+  );
 
   `include "dv/tb/esn_tb_ports.svh"
 
@@ -197,6 +207,7 @@ module tb_esn_sensor;
   bit expect_held;
   bit expect_wrap;
   bit abort_in_class;
+  bit reset_in_class;
   bit check_results;
   bit probe_windows;
   int unsigned status_every;
@@ -221,6 +232,10 @@ module tb_esn_sensor;
   int unsigned start_order[$];
   int unsigned set_write_bursts;
   int unsigned set_writes[2];
+
+  // Chain writes still waiting for their response, in AW order beside the scans' writes
+  bit write_is_chain[$];
+  int unsigned chain_writes_open;
 
   // Class words of the running chain
   logic [31:0] class_words[$];
@@ -444,13 +459,19 @@ module tb_esn_sensor;
     cls_tlast_q   <= cls_tlast;
   end
 
-  // Chain starts and first input reads, seen on AR. A chain reads its first descriptor first.
+  // Chain starts, read checks and first input reads, seen on AR. A chain reads its first
+  // descriptor first. The reads are checked against the writes that had their response before
+  // this edge, so the write bookkeeping comes last.
   always @(posedge clk_i) begin
+    bit scan_write;
+    int reader;
+    scan_write = 1'b0;
     if (rst_ni && m_axi_awvalid && m_axi_awready)
       for (int unsigned set = 0; set < 2; set++)
         if (m_axi_awaddr >= set_base[set] && m_axi_awaddr - set_base[set] < set_bytes) begin
           set_write_bursts++;
           set_writes[set]++;
+          scan_write = 1'b1;
         end
     if (rst_ni && m_axi_arvalid && m_axi_arready) begin
       for (int unsigned chain = 0; chain < ChainCount; chain++)
@@ -462,6 +483,28 @@ module tb_esn_sensor;
           if (esn_sensor_check_regions(set) != 0)
             tb_error($sformatf("the regions of set %0d differ from the model", set));
         end
+
+      reader = chain_running ? int'(running_chain) : -1;
+      if (esn_sensor_read_check(m_axi_araddr, 32'(m_axi_arlen) + 1, reader) != 0)
+        tb_error($sformatf("read burst at 0x%08x holds data that the running chain must not read", m_axi_araddr));
+      if (esn_reads_note(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0)
+        tb_error($sformatf("read burst at 0x%08x runs past the end of a descriptor, table, mask stream or weights",
+                           m_axi_araddr));
+      if (esn_sensor_first_input_read(m_axi_araddr, 32'(m_axi_arlen) + 1, reader) != 0 && chain_writes_open != 0)
+        tb_error($sformatf("input read at 0x%08x while %0d writes of the layer before wait for their response",
+                           m_axi_araddr, chain_writes_open));
+    end
+
+    if (!rst_ni) begin
+      write_is_chain.delete();
+      chain_writes_open = 0;
+    end else begin
+      if (m_axi_bvalid && m_axi_bready && write_is_chain.size() != 0)
+        if (write_is_chain.pop_front()) chain_writes_open--;
+      if (m_axi_awvalid && m_axi_awready) begin
+        write_is_chain.push_back(!scan_write);
+        if (!scan_write) chain_writes_open++;
+      end
     end
   end
 
@@ -474,6 +517,7 @@ module tb_esn_sensor;
 
     chain_running = 1'b1;
     running_chain = chain;
+    esn_reads_begin(chain_base[chain]);
     chain_first_read_cycle = cycle;
     if (chain == ApbChain) start_pready_cycle[ApbChain] = start_write_cycle;
     chains_started++;
@@ -614,10 +658,12 @@ module tb_esn_sensor;
     end
 
     if (chain_end && chain_running) begin
+      esn_reads_freeze();
       if (!stopped_chain_due) begin
         if (esn_sensor_check_chain() != 0)
           tb_error($sformatf("memory differs from the model after chain %0d", running_chain));
         check_class_frame();
+        check_chain_reads(esn_sensor_expect_reg(RegLayersDone, known), known != 0, esn_sensor_class_words() != 0);
         ended_chain = running_chain;
         for (int unsigned offset = RegStatus; offset <= RegAddsHi; offset += 4) begin
           ended_expected[offset/4] = esn_sensor_expect_reg(offset, known);
@@ -632,6 +678,15 @@ module tb_esn_sensor;
       ->chain_ended_event;
     end
   end
+
+  // The descriptors, tables, masks and weights of every layer done, and the class counts of a
+  // frame that was sent, must have been read in full
+  function automatic void check_chain_reads(input int unsigned layers, input bit layers_known, input bit counts_sent);
+    if (!layers_known) tb_error($sformatf("the model gives no LAYERS_DONE for chain %0d, so its reads are unchecked", running_chain));
+    else if (esn_reads_check(layers, int'(counts_sent)) != 0)
+      tb_error($sformatf("chain %0d completed %0d layers%s without reading all that they need", running_chain, layers,
+                         counts_sent ? " and sent its class frame" : ""));
+  endfunction
 
   function automatic void check_class_frame();
     int unsigned expected_words = esn_sensor_class_words();
@@ -869,6 +924,8 @@ module tb_esn_sensor;
           tb_error($sformatf("after the error: LAYERS_DONE %0d, expected %0d", layers_done, stopped_layers_expected));
         if (stopped_layers_expected >= 0 ? esn_sensor_check_chain() != 0 : esn_sensor_check_partial(layers_done) != 0)
           tb_error("memory outside the stopped layer differs from the model");
+        if (esn_reads_check(layers_done, 0) != 0)
+          tb_error($sformatf("the stopped chain completed %0d layers without reading all that they need", layers_done));
         if (stopped_code == ErrAborted && abort_in_class
             && (class_last_seen || class_words.size() > class_words_at_abort + 1))
           tb_error($sformatf(
@@ -1266,11 +1323,16 @@ module tb_esn_sensor;
     fork
       drive_stream();
       begin
-        wait (chains_started != 0 && chain_running);
-        repeat ($urandom % 500) @(posedge clk_i);
-        while (esn_sensor_window_open() == 0) @(posedge clk_i);
-        $display("[%0d] reset with timestep %0d of set %0d open", cycle,
-                 esn_sensor_window_status() >> 8 & 'h1F, esn_sensor_window_status() >> 16 & 1);
+        if (reset_in_class) begin
+          wait (chain_running && running_chain != ApbChain && cls_tvalid);
+          $display("[%0d] reset with class word %0d of chain %0d presented", cycle, class_words.size(), running_chain);
+        end else begin
+          wait (chains_started != 0 && chain_running);
+          repeat ($urandom % 500) @(posedge clk_i);
+          while (esn_sensor_window_open() == 0) @(posedge clk_i);
+          $display("[%0d] reset with timestep %0d of set %0d open", cycle,
+                   esn_sensor_window_status() >> 8 & 'h1F, esn_sensor_window_status() >> 16 & 1);
+        end
         apb_lock.get(1);
         stream_abandon = 1'b1;
         reset_epoch++;
@@ -1292,6 +1354,9 @@ module tb_esn_sensor;
         join_none
         reg_expect(RegBinStatus, BinSweeping, BinSweeping | BinSet0Full | BinSet1Full,
                    "BIN_STATUS in the first cycle after reset");
+        if (apb_last_waits != 1)
+          tb_error($sformatf("APB read in the first cycle after reset took %0d wait states", apb_last_waits));
+        reg_expect(RegStatus, '0, '1, "STATUS after reset");
         reg_expect(RegBinCtrl, '0, '1, "BIN_CTRL after reset");
         apb_lock.put(1);
       end
@@ -1683,6 +1748,7 @@ module tb_esn_sensor;
     if (!$value$plusargs("held=%d", expect_held)) expect_held = 1'b0;
     if (!$value$plusargs("wrap=%d", expect_wrap)) expect_wrap = 1'b0;
     if (!$value$plusargs("abort_class=%d", abort_in_class)) abort_in_class = 1'b0;
+    if (!$value$plusargs("reset_class=%d", reset_in_class)) reset_in_class = 1'b0;
     if (!$value$plusargs("results=%d", check_results)) check_results = 1'b1;
     if (!$value$plusargs("probe=%d", probe_windows)) probe_windows = 1'b0;
     if (!$value$plusargs("status_every=%d", status_every)) status_every = 0;
