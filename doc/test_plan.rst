@@ -60,6 +60,56 @@ every write burst of the layer before has its response, and the testbench
 fails a read of the previous layer's output regions issued while a write is
 still open.
 
+Within the structures a layer may read, the descriptors, row pointer tables,
+masks and weights are also checked against what the layer must read
+(``dv/model/esn_reads.c``). At each build the testbench walks the chain from
+its snapshot as the interface lays it out, up to the last layer or the first
+descriptor that fails its checks. For each layer it takes these structures
+and the beats that must be read:
+
+===================  ==============================  ================================
+Structure            Extent                          Beats that must be read
+===================  ==============================  ================================
+Descriptor           8 beats                         beats 0 to 4, which hold every
+                                                     field
+Row pointer table    ``ceil((H_out + 1) / 4)`` beats every beat
+                     per output block
+Mask entries         from entry ``rowptr[0]`` to     every beat
+                     entry ``rowptr[H_out] - 1`` of
+                     the block's stream
+Weights              ``n_ob * n_ib * k^2`` blocks    the header and the present
+                     of 9 beats                      columns of every block of an
+                                                     output block with an entry
+                                                     that retains a lane below
+                                                     ``C_out``
+===================  ==============================  ================================
+
+A use of the chain runs from its ``START`` to its end. Every read beat that
+lies in the space a descriptor gives one of these structures (for masks, the
+``mask_ob_stride`` bytes of a block) must lie in its extent, and a burst that
+touches one of them must stay in the structures of that kind and layer, so a
+descriptor burst that runs into the next structure fails. When the chain
+ends, every beat that must be read is looked up among the beats read in the
+use, for each layer that ``LAYERS_DONE`` counts. This runs after every chain
+end of every test, aborts, aimed aborts and errors included, and a check
+that cannot run (no use begun, or a chain that is not in the scenario)
+fails. ``make model-test`` covers the check with a chain read in full, one
+weight header left out, a read of a block without mask entries, a ninth
+descriptor beat and a beat past the weights.
+
+The interface fixes what a pair reads and where each structure ends, but not
+how often. Resident and streamed weights, tile by tile mask loads and the
+early reads of the next layer's structures are all allowed, so the check asks
+for each beat at least once per use and never counts repeats. It leaves open
+the reserved descriptor beats 5 to 7 and the beats of absent weight columns,
+which may be read or not, the weights of an output block whose entries
+retain no lane below ``C_out``, and the structures of the layer that stopped.
+A broken row pointer table leaves its block's mask extent open, as the
+chain stops on it. A burst may span two blocks of one structure kind and
+layer as long as every beat lies in an extent. Input regions are checked
+only by the rules above, because which rows a window loads is left to the
+tiling.
+
 The table lists each case the requirements name and the tests that run it,
 with what their logs show.
 
@@ -202,9 +252,9 @@ with what their logs show.
        at every cycle from ``START`` to four cycles past the end of the
        failing chain, at the first 48 and the last 24 cycles of each chain
        that runs and the four cycles after its end, and at every cycle of
-       the flush of an ``ABORT`` placed in mid-chain. The descriptor AR is taken in the cycle after ``START``,
-       before an ``ABORT`` written after it can land, so no ``ABORT`` meets
-       the descriptor request (``abort.DescReq`` is listed as known).
+       the flush of an ``ABORT`` placed in mid-chain. The descriptor AR is
+       taken in the cycle after ``START``, before an ``ABORT`` written after
+       it can land, so these tests do not meet the descriptor request.
        After each, the block must be idle with the AXI memory quiet. An
        ``ABORT`` must end with ``ABORTED``, ``ERR_ADDR`` zero and memory
        matching the model outside the stopped layer, unless the chain
@@ -213,6 +263,16 @@ with what their logs show.
        reset must leave every register at its reset value. Each chain runs
        whole once more at the end. The cover points ``abort.<state>`` and
        ``reset.<state>`` show which states were hit.
+   * - ``ABORT`` while the descriptor read waits for ``arready``
+     - ``top_abort_desc_held``
+     - ``test-top``
+     - The AXI memory holds ``arready`` low from the ``START`` write to 12
+       cycles after its ``pready`` cycle, and an ``ABORT`` is written 0 to
+       16 cycles after ``START``. Each must end with ``ABORTED``,
+       ``ERR_ADDR`` zero, no layer done, memory untouched and the AXI port
+       idle, and the held AR must stay valid until it is taken. The chain
+       then runs whole. This reaches ``abort.DescReq`` and
+       ``error.Aborted.DescReq``.
    * - An APB access and a layer start in the first cycle after reset
      - ``top_reset``, ``top_reset_points``, ``top_regs`` (APB phases
        against the end of reset)
@@ -387,6 +447,22 @@ binner chain lies between the cycles from its first descriptor read and
 from the previous chain end. The live registers are still compared as
 before where a ``STATUS`` read after them shows ``BUSY`` low.
 
+Every read burst is checked against the chain that runs, as in the
+``esn_mem`` testbench. A chain may read its own descriptors and input
+regions, the output regions of each of its layers but the last, the
+weights, masks and tables that the three chains share, and the class counts
+of its last classifier layer, which it reads back for ``m_axis_cls``. A read
+of a membrane, a guard band, another chain's structure or memory outside
+every structure fails, and so does any read while no chain runs. The
+descriptors, tables, masks and weights are checked against their extents
+as above, and at each chain end the structures of every layer done must
+have been read in full, with the beats of the class counts (``ceil(C_out /
+4)``) when a class frame was sent. A chain that stops is checked with the
+``LAYERS_DONE`` it reports. A layer's first read of the previous layer's
+output fails while a write burst of the chain still waits for its
+response. The scans' writes to the two sets are told apart by address and
+do not count, because scans write while chains run.
+
 The testbench follows ``RES_CHAINS``, ``IRQ_STATUS.RESULT`` and ``OVERRUN``
 and ``RES_ERROR`` cycle by cycle from the chain ends (the first cycle with
 ``irq_o`` high) and the APB writes (at the end of their ``pready`` cycle),
@@ -500,9 +576,15 @@ Reset in mid-window           ``sensor_reset``: reset at a random     ``make tes
                               point of a chain with a window open, a
                               word presented in the first cycle
                               after reset (checked at the port),
-                              ``SWEEPING`` read in that cycle,
-                              ``tready`` low until enable, then the
-                              stream again
+                              ``SWEEPING`` read in that cycle with
+                              one wait state, ``tready`` low until
+                              enable, then the stream again
+Reset during the class frame  ``sensor_reset_class``: as              ``make test-sensor``
+                              ``sensor_reset``, but the reset falls
+                              while the first class word of a binner
+                              chain is presented under 80% class
+                              backpressure (``reset.Class``). The
+                              chains after it must match the model.
 Abort during a chain          ``sensor_abort``: ``ABORT`` after 30    ``make test-sensor``
                               read bursts of a binner chain, memory
                               of the finished layers, the flush
@@ -1251,15 +1333,14 @@ design counted every ``abort.<state>`` and ``reset.<state>`` point of
 * ``abort.DescReq`` and ``error.Aborted.DescReq``: the descriptor AR is
   accepted in the cycle after ``START`` when the memory is ready, and an
   ``ABORT`` lands at the earliest three cycles after the ``START`` pready
-  cycle. Holding AR in the AXI memory would reach them. Both are listed as
-  known in the table.
+  cycle. ``top_abort_desc_held`` holds the AR in the AXI memory to reach
+  them.
 
-``reset.Class`` had no hit in ``top_reset_states``, although its classifier
-chain is reset in each of its last 24 cycles and the four after its end.
-In ``esn_mem`` the class counts are written, not read back and streamed.
-``sensor_reset`` resets at a random point of a chain and missed the class
-read-back too, so the point is listed as known until a sensor test aims a
-reset at it. The block holds
+``top_abort_desc_held`` now reaches the two descriptor-request points by
+holding ``arready``, and ``sensor_reset_class`` reaches ``reset.Class`` by a
+reset while a class word is presented. In ``esn_mem`` the class counts are
+written, not read back and streamed, so ``top_reset_states`` cannot reach
+that state. The block holds
 ``rready`` and ``bready`` high once out of reset, so the R and B channels
 never stall, and ``axi_stall.r`` and ``axi_stall.b`` are printed but not
 required.
