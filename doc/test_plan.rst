@@ -271,8 +271,8 @@ with what their logs show.
        16 cycles after ``START``. Each must end with ``ABORTED``,
        ``ERR_ADDR`` zero, no layer done, memory untouched and the AXI port
        idle, and the held AR must stay valid until it is taken. The chain
-       then runs whole. This reaches ``abort.DescReq`` and
-       ``error.Aborted.DescReq``.
+       then runs whole. Every ``ABORT`` lands in ``DescData``, so holding
+       the AR does not reach ``abort.DescReq`` (see the cover points).
    * - An APB access and a layer start in the first cycle after reset
      - ``top_reset``, ``top_reset_points``, ``top_regs`` (APB phases
        against the end of reset)
@@ -1330,15 +1330,20 @@ design counted every ``abort.<state>`` and ``reset.<state>`` point of
   (``top_regs``) or together with ``START`` (``top_busy``, ``top_repeat``).
   The registers pass no abort on while idle, so the point now counts the APB
   write of ``ABORT`` itself.
-* ``abort.DescReq`` and ``error.Aborted.DescReq``: the descriptor AR is
-  accepted in the cycle after ``START`` when the memory is ready, and an
-  ``ABORT`` lands at the earliest three cycles after the ``START`` pready
-  cycle. ``top_abort_desc_held`` holds the AR in the AXI memory to reach
-  them.
+* ``abort.DescReq`` and ``error.Aborted.DescReq``: an ``ABORT`` lands at
+  the earliest three cycles after the ``START`` pready cycle, and the
+  sequencer has left ``DescReq`` by then. ``top_abort_desc_held`` holds
+  ``arready`` low from ``START`` to 12 cycles after it and aims an
+  ``ABORT`` at every cycle from 3 to 19 cycles after ``START``. All 17 land
+  in ``DescData``, so the sequencer leaves ``DescReq`` when the descriptor
+  request is handed on, not when the AR is taken, and backpressure on AR
+  cannot hold it there. Both points stay listed as known. A start that
+  needs no APB write, the binner's, could be aimed at with the write
+  responses of the scan that fills a set, which the AXI memory controls,
+  but no test does that yet.
 
-``top_abort_desc_held`` now reaches the two descriptor-request points by
-holding ``arready``, and ``sensor_reset_class`` reaches ``reset.Class`` by a
-reset while a class word is presented. In ``esn_mem`` the class counts are
+``sensor_reset_class`` reaches ``reset.Class`` by a reset while a class word
+is presented. In ``esn_mem`` the class counts are
 written, not read back and streamed, so ``top_reset_states`` cannot reach
 that state. The block holds
 ``rready`` and ``bready`` high once out of reset, so the R and B channels

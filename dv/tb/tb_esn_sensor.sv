@@ -621,6 +621,7 @@ module tb_esn_sensor;
 
   always @(posedge clk_i) begin
     int known;
+    logic [31:0] layers_expected;
     bit chain_end;
     bit write_done;
     logic [31:0] info;
@@ -663,7 +664,8 @@ module tb_esn_sensor;
         if (esn_sensor_check_chain() != 0)
           tb_error($sformatf("memory differs from the model after chain %0d", running_chain));
         check_class_frame();
-        check_chain_reads(esn_sensor_expect_reg(RegLayersDone, known), known != 0, esn_sensor_class_words() != 0);
+        layers_expected = esn_sensor_expect_reg(RegLayersDone, known);
+        check_chain_reads(layers_expected, known != 0, esn_sensor_class_words() != 0);
         ended_chain = running_chain;
         for (int unsigned offset = RegStatus; offset <= RegAddsHi; offset += 4) begin
           ended_expected[offset/4] = esn_sensor_expect_reg(offset, known);
