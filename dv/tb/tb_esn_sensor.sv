@@ -1325,8 +1325,15 @@ module tb_esn_sensor;
     fork
       drive_stream();
       begin
+        // The chain end handler may hold the bus, so the frame is looked at again once it is free
         if (reset_in_class) begin
-          wait (chain_running && running_chain != ApbChain && cls_tvalid);
+          forever begin
+            wait (chain_running && running_chain != ApbChain && cls_tvalid);
+            apb_lock.get(1);
+            if (chain_running && cls_tvalid) break;
+            apb_lock.put(1);
+            @(posedge clk_i);
+          end
           $display("[%0d] reset with class word %0d of chain %0d presented", cycle, class_words.size(), running_chain);
         end else begin
           wait (chains_started != 0 && chain_running);
@@ -1334,8 +1341,8 @@ module tb_esn_sensor;
           while (esn_sensor_window_open() == 0) @(posedge clk_i);
           $display("[%0d] reset with timestep %0d of set %0d open", cycle,
                    esn_sensor_window_status() >> 8 & 'h1F, esn_sensor_window_status() >> 16 & 1);
+          apb_lock.get(1);
         end
-        apb_lock.get(1);
         stream_abandon = 1'b1;
         reset_epoch++;
         apply_reset(1'b1);
