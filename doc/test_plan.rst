@@ -299,6 +299,15 @@ with what their logs show.
      - Every combination of response, direction and layer kind; reads of
        descriptors, inputs, row pointers, masks and weights; writes of
        outputs, membranes and counts
+   * - A read error on the descriptor being read
+     - ``top_err_desc_read``
+     - ``test-top``
+     - SLVERR on the first beat and DECERR on the fifth of layer 0's
+       descriptor, each ``AXI_READ`` at the chain base with no layer done,
+       then the chain again. The descriptor error of ``top_err_read`` is on
+       layer 1, whose descriptor is read while layer 0 runs, so it lands
+       after layer 0 and not in a descriptor state
+       (``error.AxiRead.[DC]*``).
    * - Descriptor errors
      - ``top_err_desc``, ``top_err_shape``
      - ``test-top``
@@ -411,7 +420,11 @@ Target                  Tests  Passed  Known fails  Failed  Wall-clock
 ======================  =====  ======  ===========  ======  ============
 
 Both lists ran with the read check that fails reads outside every readable
-structure. The known failure is ``perf_target`` at 0.342 of the 512-add peak
+structure. ``make test-top`` then ran again with the structure read check
+and ``top_abort_desc_held`` (65 tests, 64 passed, ``perf_target`` the known
+failure, 38 minutes at a load average above 30), and ``top_err_desc_read``
+passed on its own after it. ``make test-top-long`` has not run with the
+structure read check. The known failure is ``perf_target`` at 0.342 of the 512-add peak
 against the required 0.35. The eight tests added to ``make test-top`` for
 the header, the aimed aborts and resets, T from 9 to 31 and the short shape
 matrices took 512 of the list's 2,787 seconds of test time (from the start

@@ -36,7 +36,7 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_maps_1x1 top_layer_change top_next_desc top_next_read_err top_next_masktable \
   top_abort_next top_first_tile top_decoder_queue top_header top_timesteps_mid top_abort_states \
   top_reset_states top_matrix_short_k1 top_matrix_short_k3 top_matrix_short_k5 top_matrix_short_k7
-TB_TESTS += top_abort_desc_held
+TB_TESTS += top_abort_desc_held top_err_desc_read
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
@@ -213,6 +213,10 @@ TB_ARGS_top_err_read := +verilator+seed+51 +test=chain +seed=51 +bp=10 \
   +spec="@err=read:weight:3 h=12 w=12 cin=32 cout=32; cout=16 | @err=read:input:5 h=8 w=8 \
   | @err=read:mask:1:1 @resp=decerr h=8 w=8; cout=8 | @err=read:rowptr:2 h=8 w=8 \
   | @err=read:desc:9 h=8 w=8; h=8 w=8"
+# Read errors on the first and the last field beat of layer 0's descriptor, which land while the
+# descriptor is read. The descriptor error of top_err_read is on layer 1, read while layer 0 runs.
+TB_ARGS_top_err_desc_read := +verilator+seed+138 +test=chain +seed=138 +bp=10 \
+  +spec="@err=read:desc:1:0 h=8 w=8 | @err=read:desc:5:0 @resp=decerr h=8 w=8; h=8 w=8"
 TB_ARGS_top_err_write := +verilator+seed+52 +test=chain +seed=52 \
   +spec="@err=write:output:4 h=12 w=12 cin=32 cout=32; cout=16 \
   | @err=write:membrane:2 @resp=decerr h=8 w=8 | @err=write:count:1 h=8 w=8 cls=1"
