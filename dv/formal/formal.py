@@ -12,8 +12,10 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
 
-# Wall-clock margin over a task's own sby timeout before the runner kills it
-KILL_MARGIN = 120
+# Every task must finish within ten minutes; the runner kills one that overruns its own sby
+# timeout by this margin
+MAX_TIMEOUT = 600
+KILL_MARGIN = 60
 
 
 def sby_tasks(path):
@@ -35,7 +37,7 @@ def sby_tasks(path):
         elif section == "options":
             options.append(line)
         elif section == "engines":
-            engines.append(line)
+            engines.append(re.fullmatch(r"(?:([\w ]+):\s*)?(.+)", line).groups())
     if not tasks:
         tasks = [""]
 
@@ -52,7 +54,10 @@ def sby_tasks(path):
             settings[key] = value
         if "timeout" not in settings:
             raise SystemExit(f"formal: {path} task '{task}' has no timeout")
-        settings["engine"] = " / ".join(engines)
+        if int(settings["timeout"]) > MAX_TIMEOUT:
+            raise SystemExit(f"formal: {path} task '{task}' has a timeout over {MAX_TIMEOUT} s")
+        settings["engine"] = " / ".join(engine for scope, engine in engines
+                                        if not scope or task in scope.split())
         result.append((task, settings))
     return result
 
@@ -81,7 +86,8 @@ def run_task(sby, task, settings, build):
     mode = settings.get("mode", "bmc")
     if status == "PASS" and mode == "prove":
         if settings["engine"].startswith("smtbmc"):
-            verdict = f"proved by k-induction at depth {settings.get('depth', '20')}"
+            verdict = (f"proved by k-induction at depth {settings.get('depth', '20')} "
+                       f"({settings['engine']})")
         else:
             verdict = f"proved ({settings['engine']})"
         passed = True

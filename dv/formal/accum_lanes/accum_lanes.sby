@@ -6,7 +6,7 @@ gating
 mode prove
 gating: depth 20
 sums: depth 3
-sums: timeout 1800
+sums: timeout 600
 gating: timeout 600
 
 [engines]

@@ -7,7 +7,7 @@ order: mode prove
 order: depth 6
 cover: mode cover
 cover: depth 24
-timeout 900
+timeout 600
 
 [engines]
 smtbmc yices

@@ -5,24 +5,23 @@ cover
 
 [options]
 item: mode prove
-item: depth 8
+item: depth 2
 handshake: mode prove
-handshake: depth 8
+handshake: depth 1
 cover: mode cover
 cover: depth 12
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-item: read_slang --top esn_launch_formal -G CheckItem=1 esn_pkg.sv esn_launch.sv esn_im2col.sv esn_launch_formal.sv
-handshake: read_slang --top esn_launch_formal -G CheckItem=0 esn_pkg.sv esn_launch.sv esn_im2col.sv esn_launch_formal.sv
-cover: read_slang --top esn_launch_formal -G CheckItem=1 -D ESN_COVER esn_pkg.sv esn_launch.sv esn_im2col.sv esn_launch_formal.sv
+item: read_slang --top esn_launch_formal -G CheckItem=1 esn_pkg.sv esn_launch.sv esn_launch_formal.sv
+handshake: read_slang --top esn_launch_formal -G CheckItem=0 esn_pkg.sv esn_launch.sv esn_launch_formal.sv
+cover: read_slang --top esn_launch_formal -G CheckItem=1 -D ESN_COVER esn_pkg.sv esn_launch.sv esn_launch_formal.sv
 prep -top esn_launch_formal
 
 [files]
 ../../../rtl/esn_pkg.sv
 ../../../rtl/esn_launch.sv
-../../../rtl/esn_im2col.sv
 esn_launch_formal.sv

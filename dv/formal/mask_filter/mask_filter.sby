@@ -7,7 +7,7 @@ hits: mode prove
 hits: depth 4
 cover: mode cover
 cover: depth 16
-timeout 900
+timeout 600
 
 [engines]
 smtbmc yices
