@@ -59,6 +59,61 @@ module esn_launch_chk
     heads_ascending :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ascending)
     else $error("stream %0d heads are not ascending within the pair", s);
+
+    // Heads after a pop
+    // The launch proof models each decoder FIFO by its visible heads, so we check here that
+    // the heads left after a pop move to the front unchanged and that a pair keeps ascending
+    // across pops, not only within one window.
+    logic          [Heads-1:0] kept_valid;
+    stream_entry_t [Heads-1:0] kept_entry;
+    logic          [Heads-1:0] kept_valid_q;
+    stream_entry_t [Heads-1:0] kept_entry_q;
+    logic                      pair_open_q;
+    stream_pos_t               popped_pos_q;
+
+    always_comb begin
+      for (int i = 0; i < Heads; i++) begin
+        kept_valid[i] = 1'b0;
+        kept_entry[i] = fetch_launch_head_i[s][i];
+        for (int p = 0; p < 4; p++) begin
+          if (int'(launch_fetch_pop_o[s]) == p && i + p < Heads) begin
+            kept_valid[i] = fetch_launch_head_valid_i[s][i+p];
+            kept_entry[i] = fetch_launch_head_i[s][i+p];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || core_all_clear_i) begin
+        kept_valid_q <= '0;
+        pair_open_q  <= 1'b0;
+      end else begin
+        kept_valid_q <= kept_valid;
+        for (int p = 1; p <= Heads; p++) begin
+          if (int'(launch_fetch_pop_o[s]) == p) begin
+            pair_open_q  <= !fetch_launch_head_i[s][p-1].end_of_pair;
+            popped_pos_q <= fetch_launch_head_i[s][p-1].pos;
+          end
+        end
+      end
+      kept_entry_q <= kept_entry;
+    end
+
+    for (genvar i = 0; i < Heads; i++) begin : gen_kept
+      heads_kept_after_pop :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          kept_valid_q[i] |-> fetch_launch_head_valid_i[s][i]
+          && fetch_launch_head_i[s][i] == kept_entry_q[i])
+      else $error("stream %0d head %0d changed after a pop", s, i);
+    end
+
+    ascending_across_pops :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pair_open_q && fetch_launch_head_valid_i[s][0] && !fetch_launch_head_i[s][0].end_of_pair
+        |-> fetch_launch_head_i[s][0].pos > popped_pos_q)
+    else $error("stream %0d head %h does not follow the popped %h", s,
+                fetch_launch_head_i[s][0].pos, popped_pos_q);
   end
 
   tag_pop_needs_tag :

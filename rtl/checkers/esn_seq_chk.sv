@@ -66,6 +66,12 @@ module esn_seq_chk
     seq_all_cfg_load_o |-> !layer_running_q)
   else $error("settings strobe before the running layer completed");
 
+  // The im2col proof takes output widths up to the map size only
+  cfg_out_width_in_map :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_cfg_load_o |-> 32'(seq_all_cfg_o.out_width) <= MaxMapSize)
+  else $error("output width %0d loaded past the map size", seq_all_cfg_o.out_width);
+
   // A request is held with a stable payload until it is taken, except
   // across the clear that ends a flush
   for (genvar c = 0; c < 2; c++) begin : gen_read_req

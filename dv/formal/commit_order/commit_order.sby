@@ -10,7 +10,7 @@ cover: depth 24
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 order: read_slang --top esn_commit_order_formal esn_pkg.sv esn_fifo.sv esn_ram_1r1w.sv esn_sched.sv esn_commit.sv esn_commit_order_formal.sv

@@ -10,7 +10,7 @@ cover: depth 16
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 hits: read_slang --top esn_mask_filter_formal -D ESN_RAM_TRACK=esn_mask_filter_formal.tracked_addr esn_pkg.sv esn_ram_1r1w.sv esn_mask_filter.sv esn_mask_filter_formal.sv
