@@ -269,6 +269,39 @@ module esn_accum_chk
     end
   end
 
+  // What the issue proof assumes of the mask filter and the lanes: a pair keeps its tag from
+  // its first beat to its end, and a set is released only after its pair's last bundle
+  logic      filter_pair_open_q;
+  pair_tag_t filter_pair_tag_q;
+  logic [1:0] sets_closed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filter_pair_open_q <= 1'b0;
+      sets_closed_q <= '0;
+    end else if (core_all_clear_i) begin
+      filter_pair_open_q <= 1'b0;
+      sets_closed_q <= '0;
+    end else begin
+      if (filter_accum_valid_i && accum_filter_ready_o) begin
+        filter_pair_open_q <= !filter_accum_pair_end_i;
+        filter_pair_tag_q  <= filter_accum_tag_i;
+      end
+      sets_closed_q <= sets_closed_q + 2'(issue_bundle.valid && issue_bundle.pair_end)
+          - 2'(weight_free);
+    end
+  end
+
+  tag_held_in_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      filter_accum_valid_i && filter_pair_open_q |-> filter_accum_tag_i == filter_pair_tag_q)
+  else $error("pair tag changed within a pair");
+
+  weight_free_after_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      weight_free |-> sets_closed_q != '0)
+  else $error("weight set released before its pair's last bundle");
+
   weight_set_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_bundle.valid |-> issue_weight_index < 2'd3);
