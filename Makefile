@@ -152,9 +152,10 @@ mutants mutants-ci:
 	+$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/$@ --jobs $(JOBS) --row-jobs $(ROW_JOBS) \
 	  $(if $(filter mutants-ci,$@),--ci) $(if $(MUTANTS),--only $(MUTANTS))
 
-# Proofs: every task of every dv/formal/<harness>/<harness>.sby, each under its own sby timeout
-# (FORMAL=launch,accum_lanes_sums picks harnesses or tasks). A task passes only when it is
-# proved; a timeout, an undecided result or a counterexample fails the target.
+# Proofs: every task of every dv/formal/<harness>/<harness>.sby, JOBS tasks at a time, each under
+# its own sby timeout of at most ten minutes (FORMAL=launch,accum_lanes_sums picks harnesses or
+# tasks). A task passes only when it is proved; a timeout, an undecided result or a
+# counterexample fails the target.
 formal:
 	$(PYTHON) dv/formal/formal.py --build $(BUILD)/formal --jobs $(JOBS) $(if $(FORMAL),--only $(FORMAL))
 

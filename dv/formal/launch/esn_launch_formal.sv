@@ -3,7 +3,9 @@ module esn_launch_formal
   import esn_pkg::*;
 #(
     parameter int unsigned Streams = 4,
-    parameter bit CheckItem = 1'b1
+    parameter bit CheckItem = 1'b1,
+    parameter bit CheckOrder = 1'b0,
+    parameter int unsigned OrderPair = 0
 ) (
     input logic                                        clk_i,
     input logic                                        clear_i,
@@ -140,22 +142,6 @@ module esn_launch_formal
 
   assign accepted = out_valid && ready_i;
 
-  // Pops stay within the visible heads and the tag goes with a pair end
-  always_comb begin
-    if (rst_n_q) begin
-      for (int s = 0; s < Streams; s++) begin
-        assert (pop[s] <= 2'(Heads));
-        if (pop[s] != 2'd0) assert (head_valid[s][pop[s]-2'd1]);
-      end
-      if (tag_pop) begin
-        assert (tag_valid_i);
-        for (int s = 0; s < Streams; s++) begin
-          assert (pop[s] != 2'd0 && fifo_q[s][pop[s]-2'd1].end_of_pair);
-        end
-      end
-    end
-  end
-
   if (CheckItem) begin : gen_item
     // Tracked item
     // The solver picks the stream, the cycle and the pushed slot. We count the items and pair
@@ -178,6 +164,13 @@ module esn_launch_formal
 
     always_ff @(posedge clk_i) track_stream_q <= track_stream_q;
     always_comb assume (32'(track_stream_q) < Streams);
+
+    // Pops stay within the visible heads, as launch_handshake proves
+    always_comb begin
+      for (int s = 0; s < Streams; s++) begin
+        if (rst_n_q && pop[s] != 2'd0) assume (head_valid[s][pop[s]-2'd1]);
+      end
+    end
 
     assign track_slot = kept[track_stream_q] + track_slot_i;
     assign track_start = track_i && !tracking_q && track_slot_i < push_count_i[track_stream_q]
@@ -298,7 +291,34 @@ module esn_launch_formal
         end
       end
     end
+  end else if (CheckOrder) begin : gen_order
+    // Beats are not empty and ascending, one pair of neighbouring events per task because the
+    // solver takes far longer on both together
+    always_comb begin
+      if (rst_n_q && out_valid) begin
+        if (OrderPair == 0) assert (event_valid != '0 || pair_end);
+        if (event_valid[OrderPair+1]) begin
+          assert (event_valid[OrderPair] && event_pos[OrderPair] < event_pos[OrderPair+1]);
+        end
+      end
+    end
   end else begin : gen_handshake
+    // Pops stay within the visible heads and the tag goes with a pair end
+    always_comb begin
+      if (rst_n_q) begin
+        for (int s = 0; s < Streams; s++) begin
+          assert (pop[s] <= 2'(Heads));
+          if (pop[s] != 2'd0) assert (head_valid[s][pop[s]-2'd1]);
+        end
+        if (tag_pop) begin
+          assert (tag_valid_i);
+          for (int s = 0; s < Streams; s++) begin
+            assert (pop[s] != 2'd0 && fifo_q[s][pop[s]-2'd1].end_of_pair);
+          end
+        end
+      end
+    end
+
     // Progress: with a head in every stream, a tag and room at the output, something moves
     logic every_stream_shown;
 
@@ -310,7 +330,7 @@ module esn_launch_formal
       end
     end
 
-    // Beats are ascending and held until taken
+    // Beats are held until taken
     logic held_q;
     logic [Heads-1:0] held_valid_q;
     stream_pos_t [Heads-1:0] held_pos_q;
@@ -328,16 +348,28 @@ module esn_launch_formal
     end
 
     always_comb begin
-      if (rst_n_q && out_valid) begin
-        assert (event_valid != '0 || pair_end);
-        for (int k = 0; k + 1 < Heads; k++) begin
-          if (event_valid[k+1]) assert (event_valid[k] && event_pos[k] < event_pos[k+1]);
-        end
-      end
       if (rst_n_q && !clear_i && held_q) begin
         assert (out_valid && event_valid == held_valid_q && pair_end == held_pair_end_q
                 && out_tag == held_tag_q && event_cols == held_cols_q
                 && event_pos == held_pos_q);
+      end
+    end
+
+    // A loaded beat carries the tag shown at its load, and closes its pair exactly when that
+    // tag was popped
+    logic loaded_q;
+    logic tag_popped_q;
+    pair_tag_t loaded_tag_q;
+
+    always_ff @(posedge clk_i) begin
+      loaded_q <= rst_n_q && !clear_i && (!out_valid || ready_i);
+      tag_popped_q <= tag_pop;
+      loaded_tag_q <= tag_i;
+    end
+
+    always_comb begin
+      if (rst_n_q && !clear_i && loaded_q) begin
+        assert (out_valid ? pair_end == tag_popped_q && out_tag == loaded_tag_q : !tag_popped_q);
       end
     end
   end
