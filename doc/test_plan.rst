@@ -593,197 +593,249 @@ Formal proofs
 -------------
 
 ``make formal`` runs every task of every ``dv/formal/<harness>/<harness>.sby``
-through SymbiYosys. Each task has its own ``timeout``, and the target passes
-only when every proof task ends proved and every cover task reaches its
-covers. A counterexample, an undecided result, a timeout, an unreached
-cover or an error fails it, and the runner prints one line per task. A task
-in ``bmc`` mode would be printed as bounded with its depth and fails the
-target. There are none at present.
+through SymbiYosys, ``JOBS`` tasks side by side. Every task has a
+``timeout`` of at most 600 s, and the runner refuses a longer one. The
+target passes only when every proof task ends proved and every cover task
+reaches its covers. A counterexample, an undecided result, a timeout, an
+unreached cover or an error fails it, and the runner prints one line per
+task with its result and time. A task in ``bmc`` mode would be printed as
+bounded with its depth and fails the target. There are none.
 
 The harnesses drive the units at their ports, at four streams and two
-contexts. Every RAM is replaced by the stand-in
-``dv/formal/common/esn_ram_1r1w.sv``, which keeps one word at an address the
-harness chooses and returns free data from every other address. Where the
-harness names one slice of the word, the other slices keep nothing and read
-free data as well. Every tracked position, word, stream and item is a
-register with a free initial value that never changes, so one proof covers
-every choice.
+contexts where the unit has those parameters. Every RAM is replaced by the
+stand-in ``dv/formal/common/esn_ram_1r1w.sv``, which keeps one word at an
+address the harness chooses and returns free data from every other address.
+Where the harness names one slice of the word, the other slices keep
+nothing and read free data as well. Every tracked position, word, stream,
+column and item is a register with a free initial value that never
+changes, or is picked by a free input at a cycle the solver chooses, so one
+proof covers every choice.
 
-Every proof is a k-induction run of ``smtbmc yices``. An invariant of a unit
-is rarely inductive on its own, because the solver may start the induction
-from a state that no run reaches, for example a harness queue that disagrees
-with the unit's pipeline. Each harness therefore asserts helper invariants
-that tie its reference state to the unit's state (the slot table and the
-commit walk, the index build and the lookup pipeline, the stage of every
-pending psum hit), and these are proved in the same task. They read the
-internal names they need, and a rename there stops elaboration, which fails
-the task. The launch, mask filter and commit order harnesses also have a
-``cover`` task, which shows that the property's interesting case is
-reachable under the harness's assumptions, so that contradictory
+Every proof is a k-induction run of ``smtbmc bitwuzla``. We moved from
+``yices`` because the launch's induction step, a single query over the
+ranked merge of twelve heads, did not finish in 600 s on ``yices`` even
+with 3-bit positions, while ``bitwuzla`` closes it at the full 12-bit
+position. The larger tasks are faster on ``bitwuzla`` too
+(``accum_lanes_sums`` went from 897 s to about 100 s and
+``mask_filter_hits`` from 286 s to about 60 s on the loaded machine).
+``abc pdr``, tried on the launch's item and order properties, had proved
+only some of their assertions after six and two minutes, and ``boolector``
+did not prove the order property in 600 s.
+
+Even on ``bitwuzla`` the launch's ranked merge is the costly part, so we
+keep each launch query small. The order of a beat is proved in two tasks,
+one per pair of neighbouring events, because both together took 255 s
+against 40 s and 76 s apart in one comparison. The item task assumes the
+pop bound that ``launch_handshake`` proves rather than proving it again.
+
+An invariant of a unit is rarely inductive on its own, because the solver
+may start the induction from a state that no run reaches, for example a
+harness queue that disagrees with the unit's pipeline. Each harness
+therefore asserts helper invariants that tie its reference state to the
+unit's state (the item counts against the decoder FIFOs and the output
+beat, the weight ring and the event queue of the issue stage, the slot
+table and the commit walk, the index build and the lookup pipeline, the
+stage of every pending psum hit), and these are proved in the same task.
+They read the internal names they need, and a rename there stops
+elaboration, which fails the task. Every harness except the lanes and
+im2col has a ``cover`` task, which shows that the property's interesting
+case is reachable under the harness's assumptions, so that contradictory
 assumptions cannot pass as a proof.
 
-============================  ==================================================  ========================
-Task                          Property                                            Engine
-============================  ==================================================  ========================
-``launch_item``               An entry pushed into a decoder stream leaves in     ``smtbmc yices``,
-                              exactly one launch event with that stream's bit,    k-induction, depth 8
-                              as the stream's next item in push order and with
-                              its own position, and not after its pair's
-                              ``pair_end``. The im2col output of that event is
-                              valid exactly when ``x + pad - kc`` is a
-                              non-negative, stride-aligned column below the
-                              output width, with that column. A second im2col
-                              is checked against the same definition over its
-                              whole input range.
-``launch_handshake``          Pops stay within the visible heads, the tag pops    ``smtbmc yices``,
-                              only with every stream at ``end_of_pair``, a        k-induction, depth 8
-                              beat is ascending and held until taken, and the
-                              launch pops something when every stream shows a
-                              head, a tag is ready and the output has room.
-``mask_filter_hits``          The tracked event, at a tracked output position,    ``smtbmc yices``,
-                              leaves exactly when that position has a mask        k-induction, depth 4
+============================  ==================================================  ==========
+Task                          Property                                            Depth
+============================  ==================================================  ==========
+``launch_item``               The solver picks a stream, a cycle and an entry     1
+                              pushed into that stream. The entry leaves in
+                              exactly one launch event with that stream's bit,
+                              as the stream's next item in push order, with its
+                              own position, and not after its pair's
+                              ``pair_end``. Pushes, the tag and ``ready`` are
+                              free in every cycle.
+``launch_handshake``          Pops stay within the visible heads, the tag pops    1
+                              only while valid and with every stream at
+                              ``end_of_pair``, a beat carries the tag shown at
+                              its load and closes its pair exactly when that
+                              tag was popped, a beat is held until taken, and
+                              the launch pops something when every stream
+                              shows a head, a tag is valid and the output has
+                              room.
+``launch_order_first``        A beat is not empty, and its second event lies      1
+                              above its first.
+``launch_order_second``       The third event of a beat lies above its second.    1
+``im2col``                    For every position, kernel column, pad, stride      1
+                              and output width up to 128, the event is kept
+                              exactly when ``x + pad - kc`` is non-negative,
+                              stride-aligned and below the output width, with
+                              that column, its own row and its column vector.
+``mask_filter_hits``          The tracked event, at a tracked output position,    4
+                              leaves exactly when that position has a mask
                               entry since its slot's tile start, once, with
                               the entry's ordinal, after every event that came
                               before it and before every event that came after
                               it.
-``accum_lanes_sums``          Every write of the tracked lane of the tracked      ``smtbmc yices``,
-                              (context, sub-bank, row) stores the saturating      k-induction, depth 3
+``accum_issue_columns``       The solver picks a pair, one of its events, a       2
+                              sub-bank and a column. A column is issued only
+                              when the weight set of the pair being issued
+                              enables it. If the pair's set enables the
+                              column, every event of the pair on that sub-bank
+                              with that column has the column issued exactly
+                              once, on the sub-bank's way, in queue order, the
+                              tracked event's at its own row, with the pair's
+                              context and tile slot, and none is left when the
+                              pair's last bundle goes.
+``accum_lanes_sums``          Every write of the tracked lane of the tracked      3
+                              (context, sub-bank, row) stores the saturating
                               sum of the value stored before and the weights of
                               the oldest hit not yet written, every hit is
                               written within five cycles, no write comes
                               without a hit, and a commit read returns the
                               stored value with no hit pending.
-``accum_lanes_gating``        The tracked word's RAM is read and written only     ``smtbmc yices``,
-                              in the lanes of its mask, except by the zero        k-induction, depth 20
+``accum_lanes_gating``        The tracked word's RAM is read and written only     20
+                              in the lanes of its mask, except by the zero
                               sweep. This includes the commit's read and zero
                               write, which use the entry's lanes.
-``commit_order_order``        Group 0's commit unit sends each context that has   ``smtbmc yices``,
-                              its block exactly once, whole, framed by            k-induction, depth 6
+``commit_order_order``        Group 0's commit unit sends each context that has   6
+                              its block exactly once, whole, framed by
                               ``ctx_first`` and ``ctx_last``, in allocation
                               order, and pulses ``commit_done`` only while its
                               slot is offered and after the last beat.
-``launch_cover``              The tracked item leaves third in a beat that        ``smtbmc yices``, cover
+``launch_cover``              The tracked item leaves third in a beat that        12
                               closes its pair.
-``mask_filter_cover``         The tracked event leaves, after a held output,      ``smtbmc yices``, cover
+``mask_filter_cover``         The tracked event leaves, after a held output,      16
                               as the third entry of its tile.
-``commit_order_cover``        A context of two rows ends while the next context   ``smtbmc yices``, cover
+``accum_issue_cover``         The tracked event's column leaves in a split,       16
+                              ahead of an earlier entry that stays queued, and
+                              after an earlier hit of its pair has left in a
+                              bundle before.
+``commit_order_cover``        A context of two rows ends while the next context   24
                               waits behind it.
-============================  ==================================================  ========================
+============================  ==================================================  ==========
+
+In ``accum_issue_columns`` every event of the issue stage's input is free,
+including empty events, bare pair ends and events whose columns the
+pair's set disables, as are the weight sets, the lane-mask store's writes
+and the sweep, which stall the issue. An event that does not fit whole in the
+bundle is split, and an event whose sub-bank an earlier entry holds is
+passed over, and the proof covers both. A pair whose set disables the
+tracked column is dropped from the count once its set is known, and only
+the first property applies to it.
 
 The lanes harness has no cover task. Its interesting states come only after
 the 64-cycle zero sweep that follows reset, and a cover run that deep was
-not made.
+not made. The lanes proofs compare against a saturating add written in the
+harness, not the package function. In ``accum_lanes_sums`` the reference
+value follows the writes, so the commit read check says that the value at
+commit is the saturated sum of the weights of every hit since the last
+commit, in issue order, with none lost (a hit not written within five
+cycles fails) and none added (a write without a hit fails). Back-to-back
+hits on one row and the forwarding paths are inside that, because the
+bundles are free in every cycle.
 
-The lanes proofs compare against a saturating add written in the harness,
-not the package function. In ``accum_lanes_sums`` the reference value
-follows the writes, so the commit read check says that the value at commit
-is the saturated sum of the weights of every hit since the last commit, in
-issue order, with none lost (a hit not written within five cycles fails)
-and none added (a write without a hit fails). Back-to-back hits on one row
-and the forwarding paths are inside that, because the bundles are free in
-every cycle.
+To check that the launch and issue properties can fail, a few faults were
+put into copies of the units and run in ``bmc`` mode. A rank adder that
+drops a carry and a leader that ignores whether the other head is live
+broke the launch item's position at step 3, and an output register loaded
+while stalled broke its item count. An issue stage that keeps a split
+event's issued columns, one that takes two events of one sub-bank in a
+bundle, and one that takes a bare pair end before the entries ahead of it
+broke the issue counts at steps 3, 2 and 3. These runs are not part of
+``make formal``.
 
 Results
 ~~~~~~~
 
-The results below are from one run of ``make formal`` with ``JOBS=2`` on
-the shared 8-core machine, with testbench builds and a synthesis run beside
-it (a load average between 20 and 30). Six tasks pass and three did not
-finish within their time limits, so ``make formal`` fails and is not part of
-the test command. The depth of a task that did not finish is read from its
-base-case log, which checks the properties from reset.
+The results below are from one run of ``make formal JOBS=3`` on the
+shared 8-core machine, with other engineers' testbench builds, simulations,
+synthesis and a layout beside it (a load average between 20 and 28). Every
+task passed, and the whole run took 286 s of wall-clock time. A task's time
+is its own wall-clock time under that load and grows with it. The launch
+tasks, the slowest, took under two minutes each at a load average near 10
+and up to about eight minutes, in earlier forms, near 40.
 
-========================  ==========  ==========================================================
+========================  ==========  ====================================================
 Task                      Time limit  Result
-========================  ==========  ==========================================================
-``accum_lanes_gating``    600 s       proved by k-induction at depth 20 in 16 s
-``accum_lanes_sums``      900 s       did not finish; no counterexample within depth 3 (the
-                                      base case passed), and the induction step was still
-                                      running at the limit (proved in a later run, below)
-``commit_order_order``    900 s       proved by k-induction at depth 6 in 100 s
-``commit_order_cover``    900 s       cover reached at step 11 (11 s)
-``launch_item``           600 s       did not finish; the base case found no counterexample in
-                                      steps 0 to 4 and was still checking step 5, and the
-                                      induction step was still running
-``launch_handshake``      600 s       did not finish; as ``launch_item``, no counterexample
-                                      in steps 0 to 4
-``launch_cover``          600 s       cover reached at step 4 (11 s)
-``mask_filter_hits``      900 s       proved by k-induction at depth 4 in 286 s
-``mask_filter_cover``     900 s       cover reached at step 10 (11 s)
-========================  ==========  ==========================================================
+========================  ==========  ====================================================
+``launch_item``           600 s       proved by k-induction at depth 1 in 187 s
+``launch_handshake``      600 s       proved by k-induction at depth 1 in 27 s
+``launch_order_first``    600 s       proved by k-induction at depth 1 in 47 s
+``launch_order_second``   600 s       proved by k-induction at depth 1 in 145 s
+``launch_cover``          600 s       cover reached within depth 12 (13 s)
+``im2col``                600 s       proved by k-induction at depth 1 in 3 s
+``mask_filter_hits``      600 s       proved by k-induction at depth 4 in 34 s
+``mask_filter_cover``     600 s       covers reached within depth 16 (27 s)
+``accum_issue_columns``   600 s       proved by k-induction at depth 2 in 58 s
+``accum_issue_cover``     600 s       covers reached within depth 16 (29 s)
+``accum_lanes_sums``      600 s       proved by k-induction at depth 3 in 108 s
+``accum_lanes_gating``    600 s       proved by k-induction at depth 20 in 34 s
+``commit_order_order``    600 s       proved by k-induction at depth 6 in 82 s
+``commit_order_cover``    600 s       cover reached within depth 24 (32 s)
+========================  ==========  ====================================================
 
-The whole run took 22 min 12 s of wall-clock time, 21 min of it in the
-three tasks that ran out of time. In the two launch tasks every induction
-query over the full launch logic (four streams of three heads, ranked and
-merged) stays open for minutes even at depth 1, and a ``bitwuzla`` run and
-an ``abc pdr`` run of ``launch_handshake`` did not finish either, so these
-two tasks are not closed. ``accum_lanes_sums`` has helper invariants for the
-stage of every pending hit, the value each one will write, the operand that
-stage 2 selects and the weight sets it reads, and its induction step at
-depth 3 did not finish in 900 s in this run. A run that does not finish is never
-counted as a proof.
-
-After this run, induction counterexamples at depth 2 showed two gaps in the
-lanes harness's helpers: the stored word may differ from the reference only
-while the zero write of a tracked commit read is due, and the harness's
-commit delay must be cleared by a flush like the unit's. With both added,
-the two lanes tasks were run again (``make formal FORMAL=accum_lanes``,
-``JOBS=2``, on the same loaded machine). ``accum_lanes_gating`` was proved
-at depth 20 in 10 s and ``accum_lanes_sums`` was proved by k-induction at
-depth 3 in 897 s, three seconds inside its limit, so its limit is now
-1800 s. Seven of the nine tasks now pass, and ``launch_item`` and
-``launch_handshake`` are the two open ones. The full target has not been run
-again since.
+At about five minutes with three jobs the target fits in the ten minutes
+that CI aims at, with the margin shrinking as the machine fills up. The
+longest task, ``launch_item``, is the one to watch, because every task must
+end within its 600 s limit or the target fails.
 
 The mask filter's earlier counterexamples came from the harness, not from
 the gap between a tile's last entry and its first event. The harness let
-the two tile slots' entries interleave. In the shortest trace (nine steps)
-slot 0's first entry (row 1, column 11, ordinal 0) is followed by an entry
-of slot 1 and then by slot 0's second entry (row 1, column 13). The filter
-builds a bitmap row from consecutive entries only, so the third entry
-started row 1 of slot 0 again, its bitmap lost column 11 and its base
-ordinal became 1, and the tracked event at column 11 was dropped while an
-event after it left. The mask loader never interleaves (it takes one load at
-a time and sends the next tile start after the last entry of the previous
-tile), so this is now a rule of the unit, stated in
+the two tile slots' entries interleave. The filter builds a bitmap row from
+consecutive entries only, so an entry of slot 1 between two entries of one
+row of slot 0 started that row again, and an event of the row was dropped.
+The mask loader never interleaves, so this is a rule of the unit, stated in
 ``microarchitecture.rst``, assumed by the harness and asserted by
-``esn_mask_order_chk`` at every mask filter, so in ``tb_mask_filter``,
-``tb_spu`` and every top-level simulation. The harness still lets a slot's
-events start in the cycle after its last entry, and the proof covers that
-case.
+``esn_mask_order_chk`` at every mask filter. The harness still lets a
+slot's events start in the cycle after its last entry, and the proof covers
+that case.
 
 How the parts make invariant 1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An input spike of a pair is a decoder FIFO entry. ``launch_item`` shows that
-it leaves the launch once, in its stream's order, as an event carrying its
-stream's column bit, and that im2col turns it into its output position or
-drops it exactly when the position lies outside the output map.
+An input spike of a pair is a decoder FIFO entry. ``launch_item`` shows
+that it leaves the launch once, in its stream's order, as an event carrying
+its stream's column bit and its own position, and no later than its pair's
+end. ``launch_handshake`` shows that every beat carries the tag at the head
+of the tag FIFO when it was loaded and that the tag is popped exactly with
+the beat that closes a pair, so each event carries its own pair's tag (its
+context, tile slot and kernel column). The launch proofs end at the
+launch's output register, and im2col is combinational behind it. The
+``im2col`` task shows that im2col maps every position to its output column
+and keeps exactly the events whose column lies in the output map. The gap
+decoders keep only positions whose output column lies in the map, so in
+the design im2col drops nothing, and ``im2col_keeps_every_event`` in
+``esn_spu_chk`` checks this at every SPU in every simulation. The skid
+stage between im2col and the mask filter is in no proof.
+``skid_conserves_events`` and the pair-end checks of ``esn_spu_chk`` count
+its events in and out in every SPU simulation.
+
 ``mask_filter_hits`` shows that the event then passes exactly when its
 output position is retained (has a mask entry) and carries that entry's
-ordinal, in order. The accumulator's issue stage then packs the passed
-events into bundles. That stage (``esn_accum_issue``: the event queue, the
-bundle packing and the split of an event with more than four columns) is in
-no proof. It is covered by ``tb_accum``, which compares every committed row
-against its own reference, and by the bundle-shape assertions of
-``esn_accum_chk``. ``accum_lanes_sums`` shows that the lanes add the weights
-of every bundle that reaches a (context, ordinal, lane) exactly once, with
-saturation, and that the commit read returns the sum and clears it.
-``commit_order_order`` then shows that the commit unit hands the contexts to
-the neuron unit in allocation order.
+ordinal, in order. ``accum_issue_columns`` shows that every column of the
+passed event that its pair's weight set enables is issued exactly once, on
+the way and row of its ordinal and with its pair's context, and that a
+disabled column is never issued. ``accum_lanes_sums`` shows that the lanes
+add the weights of every bundle that reaches a (context, ordinal, lane)
+exactly once, with saturation, and that the commit read returns the sum and
+clears it. ``commit_order_order`` then shows that the commit unit hands the
+contexts to the neuron unit in allocation order.
 
-Each part assumes something of its neighbours. Every assumption is either
-proved in the part next to it or checked by a concurrent assertion in a
-bound checker in every simulation, except where the table says otherwise.
+The parts meet at ports, and each proof takes its inputs free within the
+assumptions below, so a proof does not depend on how its neighbour was
+proved. Every assumption is either proved in the part next to it or checked
+by a concurrent assertion in a bound checker in every simulation, except
+where the table says otherwise.
 
 ==================  ==========================================  ==========================================
 Part                Assumption                                  Where it is checked
 ==================  ==========================================  ==========================================
+``launch_item``     Pops stay within the visible heads          ``launch_handshake``
 ``launch``          Entries of a pair are strictly ascending    ``esn_launch_chk`` (``heads_ascending``,
-                    per stream, heads are shown as a prefix     ``head_valid_prefix``); the decoder
-                    and the decoder FIFOs do not overflow       FIFO by ``esn_fifo_chk``
-``launch``          The layer settings are fixed for a layer    Not asserted; the sequencer loads them
-                                                                only between layers
+                    per stream, within the visible heads and    ``ascending_across_pops``)
+                    across pops
+``launch``          The heads are those of a FIFO: shown as a   ``esn_launch_chk``
+                    prefix, and the heads not popped move to    (``head_valid_prefix``,
+                    the front unchanged                         ``heads_kept_after_pop``)
+``im2col``          The output width is at most 128             ``esn_seq_chk`` (``cfg_out_width_in_map``)
 ``mask_filter``     Entries of a tile slot come after its       ``esn_mask_filter_chk``
                     tile start with ordinals 0, 1, 2 ... in     (``entry_after_start``,
                     ascending (row, col) order, and not in      ``entry_ordinal_in_order``,
@@ -795,12 +847,19 @@ Part                Assumption                                  Where it is chec
 ``mask_filter``     A slot's tile start and entries come only   ``esn_mask_filter_chk``
                     while the filter holds none of the slot's   (``tile_load_while_idle``)
                     events, counted by pair ends
-``mask_filter``     The input bundle is held until taken        ``launch_handshake`` (the im2col stage is
-                                                                combinational); ``esn_mask_filter_chk``
-                                                                (``input_data_stable``)
+``mask_filter``     The input bundle is held until taken        ``launch_handshake`` for the launch
+                                                                output; ``esn_spu_chk``
+                                                                (``filter_input_held``) and
+                                                                ``esn_mask_filter_chk``
+                                                                (``input_data_stable``) at the filter
 ``mask_filter``     The column vector is payload: the harness   Not checked; read in the RTL, which only
                     marks the tracked event with the two bits   stores and forwards the vector
                     above the four streams
+``accum_issue``     A pair's beats carry one tag from its       ``esn_accum_chk`` (``tag_held_in_pair``)
+                    first beat to its end
+``accum_issue``     The lanes release a weight set only after   ``esn_accum_chk``
+                    its pair's last bundle                      (``weight_free_after_pair``,
+                                                                ``weight_free_at_pair_end``)
 ``accum_lanes``     A bundle has at most four columns, a way    ``esn_accum_chk`` (``bundle_cols_bounded``,
                     only with the bundle, and no bundle or      ``ways_need_bundle``,
                     commit during the sweep                     ``no_accumulate_in_sweep``,
@@ -809,7 +868,9 @@ Part                Assumption                                  Where it is chec
                     its pair end and its release, and the       (``weight_set_in_range``,
                     index is below three                        ``weight_set_not_reused``)
 ``accum_lanes``     A weight set does not change while held     Not asserted; the issue stage writes a
-                                                                set only when fewer than three are held
+                                                                set only when fewer than three are held,
+                                                                and ``accum_issue_columns`` proves the
+                                                                held count
 ``accum_lanes``     A context gets no bundle after its          ``esn_accum_chk``
                     ``ctx_end`` bundle until it has been        (``no_bundle_after_context_end``,
                     committed, and its next allocation starts   ``bundle_after_commit_reads``)
@@ -835,19 +896,28 @@ Part                Assumption                                  Where it is chec
                     timestep order                              (``timesteps_allocated_in_order``)
 ==================  ==========================================  ==========================================
 
+The launch harness keeps no assumption on the tag: its valid and contents
+are free in every cycle.
+
 Reductions
 ~~~~~~~~~~
 
 ==========================  ====================================================================
 Harness                     Reduction
 ==========================  ====================================================================
-``launch``                  Four streams, decoder FIFOs of four entries that store positions of
-                            3 bits (row 0, columns 0 to 7) for the tracked-item proof; the
-                            separate im2col check takes every position
+``launch``                  Four streams (the ``Streams`` parameter, eight in the design) with
+                            full 12-bit positions. Each decoder FIFO is modelled by its three
+                            visible heads, refilled in the same cycle by any number of pushes,
+                            which shows the launch every head sequence a deeper FIFO can show
+``im2col``                  None; every input is free
 ``mask_filter``             Four streams; the filter built with 16 columns and 4 tile rows per
                             slot (its ``MapSize`` and ``TileRows`` parameters, 128 and 32 in
                             the design), which are the positions the harness uses; one tracked
                             bitmap row in the RAM stand-in
+``accum_issue``             None in the unit, which has neither a stream nor a context
+                            parameter: eight columns, a queue of eight entries, a window of
+                            five, three weight sets and four contexts, at four columns per
+                            bundle. The weights themselves are free and not observed
 ``accum_lanes``             Four streams and two contexts; one tracked word per RAM. For
                             ``sums`` the lanes are built with two lanes (the ``Lanes``
                             parameter, 16 in the design), lane 1 is tracked and the RAM
