@@ -12,8 +12,8 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
 
-# Every task must finish within ten minutes; the runner kills one that overruns its own sby
-# timeout by this margin
+# Every task must finish within ten minutes. The runner kills a task that overruns its own sby
+# timeout by this margin.
 MAX_TIMEOUT = 600
 KILL_MARGIN = 60
 

@@ -271,9 +271,9 @@ module esn_accum_chk
 
   // What the issue proof assumes of the mask filter and the lanes: a pair keeps its tag from
   // its first beat to its end, and a set is released only after its pair's last bundle
-  logic      filter_pair_open_q;
-  pair_tag_t filter_pair_tag_q;
-  logic [1:0] sets_closed_q;
+  logic            filter_pair_open_q;
+  pair_tag_t       filter_pair_tag_q;
+  logic      [1:0] sets_closed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -112,8 +112,13 @@ module esn_launch_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pair_open_q && fetch_launch_head_valid_i[s][0] && !fetch_launch_head_i[s][0].end_of_pair
         |-> fetch_launch_head_i[s][0].pos > popped_pos_q)
-    else $error("stream %0d head %h does not follow the popped %h", s,
-                fetch_launch_head_i[s][0].pos, popped_pos_q);
+    else
+      $error(
+          "stream %0d head %h does not follow the popped %h",
+          s,
+          fetch_launch_head_i[s][0].pos,
+          popped_pos_q
+      );
   end
 
   tag_pop_needs_tag :
