@@ -772,6 +772,9 @@ Task                      Time limit  Result
 ``commit_order_cover``    600 s       cover reached within depth 24 (32 s)
 ========================  ==========  ====================================================
 
+A second run right after it, at a load average between 20 and 24, passed
+every task as well and took 261 s, with ``launch_item`` at 174 s.
+
 At about five minutes with three jobs the target fits in the ten minutes
 that CI aims at, with the margin shrinking as the machine fills up. The
 longest task, ``launch_item``, is the one to watch, because every task must
