@@ -25,14 +25,15 @@ TOP_LIST = @test -f rtl/$*.f || { echo "$@: file list rtl/$*.f not found"; exit 
 # Unit testbenches build with one compile job each, because several build at once
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl -Iinclude
-# make coverage builds every testbench again with these, into its own build folder
+# Line coverage (with Verilator's branch points) and toggle coverage, on with COVERAGE=1. Only
+# the RTL is instrumented (dv/cover/coverage.vlt).
 COVERAGE ?=
-COVERAGE_FLAGS := --coverage-line --coverage-toggle
+COVERAGE_FLAGS := --coverage-line --coverage-toggle dv/cover/coverage.vlt
 COVERAGE_DATA = $(abspath $(BUILD))/data
-ifneq ($(COVERAGE),)
-VFLAGS += $(COVERAGE_FLAGS)
-endif
 UNIT_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j 1
+ifneq ($(COVERAGE),)
+UNIT_VFLAGS += $(COVERAGE_FLAGS)
+endif
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit testbenches: dv/unit/<name>/tb_<name>.sv with a files.f beside it
@@ -49,12 +50,10 @@ TEST_PARTS := test-top model-check unit
 -include dv/tb/tb.mk
 -include dv/tb/sensor.mk
 
-# Each coverage run writes its own data file, named after its testbench and test. The top-level
-# builds with coverage compile without C++ optimization and leave the testbench and checker
-# sources uninstrumented, to keep the memory of each build low (see dv/cover/coverage.vlt).
+# Each run writes its own data file, named after its testbench and test. The top-level builds
+# keep their optimization, because at -O0 the lists run several times slower.
 ifneq ($(COVERAGE),)
-TB_VFLAGS += $(COVERAGE_FLAGS) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-  dv/cover/coverage.vlt
+TB_VFLAGS += $(COVERAGE_FLAGS)
 RUNFLAGS_PLAIN := $(RUNFLAGS)
 TB_RUNFLAGS_PLAIN := $(TB_RUNFLAGS)
 RUNFLAGS = $(RUNFLAGS_PLAIN) +verilator+coverage+file+$(COVERAGE_DATA)/unit_$*.dat
@@ -123,23 +122,21 @@ cover-report:
 	$(PYTHON) dv/cover/cover_report.py --logs $(TB_LOGS) $(SENSOR_LOGS) --tests "$(COVER_TESTS)" \
 	  --points dv/cover/cover_points.tsv
 
-# Line and toggle coverage of make test, built apart in $(BUILD)/coverage, merged and
-# summarized per RTL unit. The summary fails a unit below COVERAGE_MIN percent of its lines
-# unless its uncovered lines are listed in dv/cover/coverage_waivers.tsv.
+# make test with coverage on, in its own build folder, then the data merged and summarized per
+# RTL unit. A unit fails below COVERAGE_MIN percent of its lines or of its branches, unless the
+# lines are listed with their reasons in dv/cover/coverage_waivers.tsv. Every unit testbench
+# and every test of the lists must have written its data file.
 COVERAGE_MIN ?= 90
-
-# The two top-level testbenches are built one after the other before the lists run, because
-# each build with coverage needs several GB.
-COVERAGE_MAKE = $(MAKE) --no-print-directory BUILD=$(BUILD)/coverage COVERAGE=1
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_EXPECT = $(addprefix unit_,$(UNITS)) $(addprefix top_,$(TB_TESTS) $(TB_SENSOR_TESTS))
 
 coverage:
-	@rm -rf $(BUILD)/coverage/data && mkdir -p $(BUILD)/coverage/data
-	@status=0; $(COVERAGE_MAKE) tb-build && $(COVERAGE_MAKE) sensor-build || status=1; \
-	  $(COVERAGE_MAKE) test || status=1; \
-	  $(PYTHON) dv/cover/coverage_summary.py --data $(BUILD)/coverage/data \
-	    --merged $(BUILD)/coverage/merged.dat --sources $(call top_files,esn_mem) \
-	    $(call top_files,esn_sensor) --waivers dv/cover/coverage_waivers.tsv \
-	    --minimum $(COVERAGE_MIN) || status=1; \
+	@rm -rf $(COVERAGE_BUILD)/data && mkdir -p $(COVERAGE_BUILD)/data
+	@status=0; $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) COVERAGE=1 test || status=1; \
+	  $(PYTHON) dv/cover/coverage_summary.py --data $(COVERAGE_BUILD)/data \
+	    --expect $(COVERAGE_EXPECT) --merged $(COVERAGE_BUILD)/merged.dat \
+	    --sources $(call top_files,esn_mem) $(call top_files,esn_sensor) \
+	    --waivers dv/cover/coverage_waivers.tsv --minimum $(COVERAGE_MIN) || status=1; \
 	  exit $$status
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the sources

@@ -1,4 +1,4 @@
-"""Merge Verilator coverage data files and print line and toggle coverage per RTL unit."""
+"""Merge Verilator coverage data files and print line, branch and toggle coverage per RTL unit."""
 
 import argparse
 import collections
@@ -29,17 +29,35 @@ def line_set(text):
     return lines
 
 
+def ranges(numbers):
+    spans = []
+    for number in sorted(numbers):
+        if spans and spans[-1][1] == number - 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else None
+
+
+def shown(value):
+    return "-" if value is None else f"{value:.1f}%"
+
+
 def read_waivers(path):
     # Lines left out of a unit's count, each range with its reason
     waived = collections.defaultdict(set)
     if not path.exists():
-        return waived
+        raise SystemExit(f"coverage: FAIL waiver file {path} not found")
     for line in path.read_text().split("\n"):
         if not line or line.startswith("#") or line.startswith("file\t"):
             continue
         fields = line.split("\t")
         if len(fields) < 3 or not fields[2].strip():
-            raise SystemExit(f"coverage: waiver without a reason: {line!r}")
+            raise SystemExit(f"coverage: FAIL waiver without a reason: {line!r}")
         waived[fields[0]] |= line_set(fields[1])
     return waived
 
@@ -47,15 +65,21 @@ def read_waivers(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True)
+    parser.add_argument("--expect", nargs="*", default=[],
+                        help="names of the data files that the runs must have written")
     parser.add_argument("--merged", required=True)
     parser.add_argument("--sources", nargs="+", required=True)
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
     args = parser.parse_args()
 
-    files = sorted(pathlib.Path(args.data).glob("*.dat"))
+    data = pathlib.Path(args.data)
+    files = sorted(data.glob("*.dat"))
+    missing = [name for name in args.expect if not (data / f"{name}.dat").exists()]
+    for name in missing:
+        print(f"coverage: FAIL no data file {name}.dat in {data}")
     if not files:
-        print(f"coverage: FAIL no data files in {args.data}")
+        print(f"coverage: FAIL no data files in {data}")
         return 1
     merged = pathlib.Path(args.merged)
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files],
@@ -68,24 +92,44 @@ def main():
                     "--annotate-min", "1", "--annotate", str(annotated), str(merged)],
                    check=True, stdout=subprocess.DEVNULL)
 
-    # Toggle points straight from the merged data
+    # Branch and toggle points straight from the merged data. Verilator counts the arms of an
+    # if or case with a body of their own as lines, and marks as branches the arms of a
+    # conditional operator and the empty arm of an if without an else.
+    waived = read_waivers(pathlib.Path(args.waivers))
     toggles = collections.defaultdict(lambda: [0, 0])
+    branches = collections.defaultdict(lambda: [0, 0, set()])
+    line_points = collections.Counter()
     for line in merged.read_text(errors="replace").split("\n"):
+        if not line.startswith("C "):
+            continue
         match = POINT.match(line)
         if not match:
-            continue
+            print(f"coverage: FAIL unparsed line in {merged}: {line[:80]!r}")
+            return 1
         fields = keys(match.group(1))
-        if fields.get("t") == "toggle" or fields.get("page", "").startswith("v_toggle"):
-            entry = toggles[fields.get("f", "")]
+        name = fields.get("f", "")
+        hit = int(match.group(2)) > 0
+        kind = fields.get("t", "")
+        if kind == "toggle" or fields.get("page", "").startswith("v_toggle"):
+            toggles[name][0] += 1
+            toggles[name][1] += hit
+        elif kind == "branch" or fields.get("page", "").startswith("v_branch"):
+            number = int(fields.get("l", "0"))
+            if number in waived[name]:
+                continue
+            entry = branches[name]
             entry[0] += 1
-            entry[1] += int(match.group(2)) > 0
+            entry[1] += hit
+            if not hit:
+                entry[2].add(number)
+        elif kind == "line" or fields.get("page", "").startswith("v_line"):
+            line_points[name] += 1
 
-    waived = read_waivers(pathlib.Path(args.waivers))
     units = [path for path in dict.fromkeys(args.sources) if path.endswith(".sv")]
     print(f"coverage: {len(files)} data files merged into {merged}")
-    print(f"{'unit':<28} {'lines':>6} {'hit':>6} {'excl':>5} {'line %':>7} "
-          f"{'toggles':>8} {'toggle %':>8}  uncovered lines")
-    failed = []
+    print(f"{'unit':<28} {'lines':>6} {'hit':>6} {'excl':>5} {'line %':>7} {'branches':>8} "
+          f"{'branch %':>8} {'toggles':>8} {'toggle %':>8}  uncovered lines; uncovered branches")
+    failed = [f"no data file {name}.dat" for name in missing]
     for unit in units:
         source = annotated / unit
         if not source.exists():
@@ -107,31 +151,34 @@ def main():
                     uncovered.append(number)
                 else:
                     hit += 1
+        elif line_points[unit]:
+            failed.append(f"{unit} has line points but no annotated source")
+            continue
+        branch_total, branch_hit, branch_missed = branches.get(unit, [0, 0, set()])
         toggle_total, toggle_hit = toggles.get(unit, [0, 0])
-        if total == 0:
-            # A unit with no line point is wiring, or a package. One with no point at all was
-            # never simulated, unless it is a package.
-            print(f"{unit:<28} {'-':>6} {'-':>6} {excluded:>5} {'-':>7} {toggle_total:>8} "
-                  f"{(100.0 * toggle_hit / toggle_total if toggle_total else 0):>7.1f}%")
+        line_percent = percent(hit, total)
+        branch_percent = percent(branch_hit, branch_total)
+        toggle_percent = percent(toggle_hit, toggle_total)
+        print(f"{unit:<28} {total or '-':>6} {hit if total else '-':>6} {excluded:>5} "
+              f"{shown(line_percent):>7} {branch_total or '-':>8} {shown(branch_percent):>8} "
+              f"{toggle_total:>8} {shown(toggle_percent):>8}  {ranges(uncovered)}"
+              f"{'; ' + ranges(branch_missed) if branch_missed else ''}")
+
+        # A unit with no line or branch point is wiring or a package. One with no point at all
+        # was never simulated, unless it is a package.
+        if total == 0 and branch_total == 0:
             if toggle_total == 0 and not unit.endswith("_pkg.sv"):
                 failed.append(f"{unit} has no coverage data")
             continue
-        percent = 100.0 * hit / total
-        toggle_percent = 100.0 * toggle_hit / toggle_total if toggle_total else 0.0
-        ranges = []
-        for number in uncovered:
-            if ranges and ranges[-1][1] == number - 1:
-                ranges[-1][1] = number
-            else:
-                ranges.append([number, number])
-        listed = ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in ranges)
-        print(f"{unit:<28} {total:>6} {hit:>6} {excluded:>5} {percent:>6.1f}% {toggle_total:>8} "
-              f"{toggle_percent:>7.1f}%  {listed}")
-        if percent < args.minimum:
-            failed.append(f"{unit} {percent:.1f}% of lines, below {args.minimum:g}%")
+        if line_percent is not None and line_percent < args.minimum:
+            failed.append(f"{unit} {line_percent:.1f}% of lines, below {args.minimum:g}%")
+        if branch_percent is not None and branch_percent < args.minimum:
+            failed.append(f"{unit} {branch_percent:.1f}% of branches, below {args.minimum:g}%")
     for line in failed:
         print(f"coverage: FAIL {line}")
-    print(f"coverage: {len(units) - len(failed)} units passed, {len(failed)} failed")
+    failed_units = {line.split()[0] for line in failed if line.startswith("rtl/")}
+    print(f"coverage: {len(units) - len(failed_units)} units passed, {len(failed_units)} failed"
+          f"{f', {len(missing)} data files missing' if missing else ''}")
     return 1 if failed else 0
 
 
