@@ -129,10 +129,14 @@ cover-report:
 COVERAGE_MIN ?= 90
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_EXPECT = $(addprefix unit_,$(UNITS)) $(addprefix top_,$(TB_TESTS) $(TB_SENSOR_TESTS))
+COVERAGE_MAKE = $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) COVERAGE=1
 
+# The two top-level testbenches are built one after the other before the lists run, because
+# their conversions side by side with the unit builds once ran out of memory.
 coverage:
 	@rm -rf $(COVERAGE_BUILD)/data && mkdir -p $(COVERAGE_BUILD)/data
-	@status=0; $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) COVERAGE=1 test || status=1; \
+	@status=0; $(COVERAGE_MAKE) tb-build && $(COVERAGE_MAKE) sensor-build || status=1; \
+	  $(COVERAGE_MAKE) test || status=1; \
 	  $(PYTHON) dv/cover/coverage_summary.py --data $(COVERAGE_BUILD)/data \
 	    --expect $(COVERAGE_EXPECT) --merged $(COVERAGE_BUILD)/merged.dat \
 	    --sources $(call top_files,esn_mem) $(call top_files,esn_sensor) \
