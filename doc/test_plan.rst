@@ -746,8 +746,8 @@ Results
 ~~~~~~~
 
 The results below are from one run of ``make formal JOBS=3`` on the
-shared 8-core machine, with other engineers' testbench builds, simulations,
-synthesis and a layout beside it (a load average between 20 and 28). Every
+shared 8-core machine, with testbench builds, simulations, synthesis and a
+layout running beside it (a load average between 20 and 28). Every
 task passed, and the whole run took 286 s of wall-clock time. A task's time
 is its own wall-clock time under that load and grows with it. The launch
 tasks, the slowest, took under two minutes each at a load average near 10
