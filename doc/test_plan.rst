@@ -734,10 +734,10 @@ bundles are free in every cycle.
 
 To check that the launch and issue properties can fail, a few faults were
 put into copies of the units and run in ``bmc`` mode. A rank adder that
-drops a carry and a leader that ignores whether the other head is live
-broke the launch item's position at step 3, and an output register loaded
-while stalled broke its item count. An issue stage that keeps a split
-event's issued columns, one that takes two events of one sub-bank in a
+drops a carry broke the launch item's position at step 3, and a leader that
+ignores whether the other head is live and an output register loaded while
+stalled broke its item counts at steps 3 and 4. An issue stage that keeps a
+split event's issued columns, one that takes two events of one sub-bank in a
 bundle, and one that takes a bare pair end before the entries ahead of it
 broke the issue counts at steps 3, 2 and 3. These runs are not part of
 ``make formal``.
