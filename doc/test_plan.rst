@@ -855,10 +855,10 @@ bundles are free in every cycle.
 
 To check that the launch and issue properties can fail, a few faults were
 put into copies of the units and run in ``bmc`` mode. A rank adder that
-drops a carry and a leader that ignores whether the other head is live
-broke the launch item's position at step 3, and an output register loaded
-while stalled broke its item count. An issue stage that keeps a split
-event's issued columns, one that takes two events of one sub-bank in a
+drops a carry broke the launch item's position at step 3, and a leader that
+ignores whether the other head is live and an output register loaded while
+stalled broke its item counts at steps 3 and 4. An issue stage that keeps a
+split event's issued columns, one that takes two events of one sub-bank in a
 bundle, and one that takes a bare pair end before the entries ahead of it
 broke the issue counts at steps 3, 2 and 3. These runs are not part of
 ``make formal``.
@@ -867,8 +867,8 @@ Results
 ~~~~~~~
 
 The results below are from one run of ``make formal JOBS=3`` on the
-shared 8-core machine, with other engineers' testbench builds, simulations,
-synthesis and a layout beside it (a load average between 20 and 28). Every
+shared 8-core machine, with testbench builds, simulations, synthesis and a
+layout running beside it (a load average between 20 and 28). Every
 task passed, and the whole run took 286 s of wall-clock time. A task's time
 is its own wall-clock time under that load and grows with it. The launch
 tasks, the slowest, took under two minutes each at a load average near 10
