@@ -122,7 +122,6 @@ module esn_accum
       .issue_lanes_way_row_o      (issue_way_row),
       .issue_lanes_way_cols_o     (issue_way_cols),
       .issue_lanes_weight_index_o (issue_weight_index),
-      .lanes_issue_weight_index_i (lanes_weight_index),
       .issue_lanes_weights_o      (lanes_weights),
       .lanes_issue_weight_free_i  (lanes_weight_free)
   );

@@ -36,7 +36,6 @@ module esn_accum_issue
     output col_vec_t [PsumSubBanks-1:0] issue_lanes_way_cols_o,
     output logic [WeightIndexWidth-1:0] issue_lanes_weight_index_o,
     // Weight set read by the adder trees, and its release
-    input logic [WeightIndexWidth-1:0] lanes_issue_weight_index_i,
     output logic [NumStreams-1:0][NumLanes-1:0][WeightWidth-1:0] issue_lanes_weights_o,
     input logic lanes_issue_weight_free_i
 );
@@ -218,6 +217,24 @@ module esn_accum_issue
     end
   end
 
+  // Weights of the oldest held set, for the adder trees
+  // Sets are freed in issue order when the last bundle of their pair is in the lanes' stage 2,
+  // so the bundle there always reads the oldest held set. We keep a copy of that set in flops,
+  // loaded when the oldest set changes or is written, to keep the set select and its fanout out
+  // of the adder tree's cycle.
+  logic          [NumStreams-1:0][NumLanes-1:0][WeightWidth-1:0] read_weights_q;
+  weight_index_t                                                 read_index;
+
+  assign read_index = weight_free ? next_weight_index(weight_free_q) : weight_free_q;
+
+  always_ff @(posedge clk_i) begin
+    if (weight_push && weight_write_q == read_index) begin
+      read_weights_q <= fetch_accum_weights_i.weights;
+    end else if (weight_free) begin
+      read_weights_q <= weight_set_q[read_index].weights;
+    end
+  end
+
   // Stage 0: bundle issue
   col_vec_t                         head_col_valid;
   col_vec_t      [      Window-1:0] head_active;
@@ -337,6 +354,6 @@ module esn_accum_issue
   assign issue_lanes_way_row_o = s0_way_row;
   assign issue_lanes_way_cols_o = s0_way_cols;
   assign issue_lanes_weight_index_o = weight_issue_q;
-  assign issue_lanes_weights_o = weight_set_q[lanes_issue_weight_index_i].weights;
+  assign issue_lanes_weights_o = read_weights_q;
 
 endmodule

@@ -201,6 +201,27 @@ module esn_neuron
 
   assign neuron_commit_ready_o = accept;
 
+  // Write enables of the fire stage
+  // The membrane store and the final membrane queue take their write enables from flops of
+  // their own, loaded from stage 2. The fire stage's valid would otherwise fan out to every
+  // write mask bit of both RAMs and the queue's run counters.
+  lane_mask_t fire_write_lanes_q;
+  logic       fire_membrane_push_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_write_lanes_q   <= '0;
+      fire_membrane_push_q <= 1'b0;
+    end else if (core_all_clear_i) begin
+      fire_write_lanes_q   <= '0;
+      fire_membrane_push_q <= 1'b0;
+    end else begin
+      fire_write_lanes_q   <= (stage_valid_q[2] && stage_tag_q[2].row_valid) ?
+          stage_tag_q[2].row.lanes : '0;
+      fire_membrane_push_q <= stage_valid_q[2] && stage_tag_q[2].write_membrane;
+    end
+  end
+
   // Membrane store
   esn_ram_1r1w #(
       .Depth (MaxTileEntries),
@@ -211,7 +232,7 @@ module esn_neuron
       .re_i   ((accept && read_membrane) ? commit_neuron_row_i.lanes : '0),
       .raddr_i(commit_neuron_row_i.ordinal),
       .rdata_o(membrane_rdata),
-      .we_i   ((fire_valid && fire_tag.row_valid) ? fire_tag.row.lanes : '0),
+      .we_i   (fire_write_lanes_q),
       .waddr_i(fire_tag.row.ordinal),
       .wdata_i(fire_value_q)
   );
@@ -399,7 +420,7 @@ module esn_neuron
   logic membrane_pop;
   logic membrane_writer_idle;
 
-  assign membrane_push = fire_valid && fire_tag.write_membrane;
+  assign membrane_push = fire_membrane_push_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

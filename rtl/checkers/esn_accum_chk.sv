@@ -4,7 +4,8 @@ module esn_accum_chk
 #(
     parameter  int unsigned StageCount = 5,
     parameter  int unsigned Window     = 5,
-    localparam int unsigned RowWidth   = $clog2(PsumSubBankRows)
+    localparam int unsigned RowWidth   = $clog2(PsumSubBankRows),
+    localparam int unsigned WeightBits = NumStreams * NumLanes * WeightWidth
 ) (
     input logic                                           clk_i,
     input logic                                           rst_ni,
@@ -54,6 +55,8 @@ module esn_accum_chk
     input logic          [             1:0]               issue_weight_index,
     input logic          [             1:0]               lanes_weight_index,
     input logic                                           lanes_weight_free,
+    input logic          [  WeightBits-1:0]               lanes_weights,
+    input logic          [  WeightBits-1:0]               held_weights,
     input lane_mask_t    [PsumSubBanks-1:0]               lane_read_data,
     input ordinal_t                                       commit_ordinal,
     input lane_mask_t                                     commit_lanes,
@@ -277,6 +280,12 @@ module esn_accum_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_bundle.valid |-> !set_closing_q[issue_weight_index])
   else $error("weight set %0d issued before it was freed", issue_weight_index);
+
+  // The issue stage's copy of the oldest set is the set the lanes' stage 2 names
+  weights_of_named_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid |-> lanes_weights == held_weights)
+  else $error("stage 2 reads weights other than those of set %0d", lanes_weight_index);
 
   // Contexts: bundles until the context's end, commit reads only after its done, and bundles of
   // the next allocation at least three cycles after the last commit read and eight after the

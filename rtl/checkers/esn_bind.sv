@@ -159,6 +159,8 @@ module esn_bind;
       .issue_weight_index(issue_weight_index),
       .lanes_weight_index(lanes_weight_index),
       .lanes_weight_free(lanes_weight_free),
+      .lanes_weights(lanes_weights),
+      .held_weights(u_issue.weight_set_q[lanes_weight_index].weights),
       .lane_read_data(lane_read_data),
       .commit_ordinal(group_accum_commit_i.ordinal),
       .commit_lanes(group_accum_commit_i.lanes),
@@ -278,7 +280,11 @@ module esn_bind;
       .data_valid_i({neuron_dma_count_data_valid_o, neuron_dma_membrane_data_valid_o}),
       .data_ready_i({dma_neuron_count_data_ready_i, dma_neuron_membrane_data_ready_i}),
       .data_i({neuron_dma_count_data_o, neuron_dma_membrane_data_o}),
-      .membrane_count_i(8'(membrane_count_q))
+      .membrane_count_i(8'(membrane_count_q)),
+      .write_lanes_i(fire_write_lanes_q),
+      .fire_lanes_i((fire_valid && fire_tag.row_valid) ? fire_tag.row.lanes : '0),
+      .membrane_push_i(fire_membrane_push_q),
+      .fire_membrane_push_i(fire_valid && fire_tag.write_membrane)
   );
 
   bind esn_gap_encoder esn_gap_encoder_chk u_gap_encoder_chk (

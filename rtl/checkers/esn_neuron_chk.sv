@@ -26,8 +26,25 @@ module esn_neuron_chk
     input logic       [              1:0] data_ready_i,
     input dma_wdata_t [              1:0] data_i,
     // Final membrane queue
-    input logic       [              7:0] membrane_count_i
+    input logic       [              7:0] membrane_count_i,
+    // Fire stage write enables, registered and as the stage gives them
+    input lane_mask_t                     write_lanes_i,
+    input lane_mask_t                     fire_lanes_i,
+    input logic                           membrane_push_i,
+    input logic                           fire_membrane_push_i
 );
+
+  fire_enables_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_lanes_i == fire_lanes_i && membrane_push_i == fire_membrane_push_i)
+  else
+    $error(
+        "fire stage write enables %h/%b differ from the stage's %h/%b",
+        write_lanes_i,
+        membrane_push_i,
+        fire_lanes_i,
+        fire_membrane_push_i
+    );
 
   membrane_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
