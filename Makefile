@@ -197,6 +197,33 @@ synth-esn_sensor:
 	TMPDIR=/tmp $(call syn_flow,esn_sensor,base) run RUN_SCRIPT=$(abspath syn/timing.tcl) \
 	  RUN_LOG_NAME_STEM=timing
 
+# Whole-top timing with each group replaced by its timing model. The group is synthesized and
+# timed on its own, and that run writes a model per corner. The top is synthesized with the group
+# as a black box and timed flat with the models and an abstract view in the group's place, so the
+# paths between the core's units and the groups are timed too. The group's own report and the
+# top's together cover the whole design.
+SYN_MODELS = $(abspath $(BUILD))/syn/models
+SYN_GROUP = $(SYN_RESULTS)/esn_group/base
+
+.PHONY: timing-model-esn_group
+timing-model-esn_group:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	TMPDIR=/tmp $(call syn_flow,esn_group,base) synth
+	rm -f $(SYN_GROUP)/esn_group_WC.lib $(SYN_GROUP)/esn_group_BC.lib
+	TMPDIR=/tmp $(call syn_flow,esn_group,base) ESN_TIMING_MODEL=1 run \
+	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
+	@mkdir -p $(SYN_MODELS)/esn_group
+	cp $(SYN_GROUP)/esn_group_WC.lib $(SYN_GROUP)/esn_group_BC.lib \
+	  $(abspath $(BUILD))/syn/reports/asap7/esn_group/base/synth_stat.txt $(SYN_MODELS)/esn_group/
+	$(PYTHON) syn/block_lef.py --netlist $(SYN_GROUP)/1_2_yosys.v --module esn_group \
+	  --output $(SYN_MODELS)/esn_group/esn_group.lef
+
+timing-esn_mem timing-esn_sensor: timing-%: timing-model-esn_group
+	TMPDIR=/tmp $(call syn_flow,$*,model) SYNTH_BLACKBOXES=esn_group \
+	  $(SYN_RESULTS)/$*/model/1_2_yosys.v
+	TMPDIR=/tmp $(call syn_flow,$*,model) ESN_BLOCKS=esn_group ESN_BLOCK_DIR=$(SYN_MODELS) run \
+	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
+
 # ASAP7 layout through the same flow and constraints, from floorplan to the final reports. A
 # block past 40,000 cells does not fit the flow's memory on a 24 GB machine and is laid out unit
 # by unit. syn/corners.tcl reports each corner's slack, and syn/pnr_report.py sums the reports up.

@@ -31,10 +31,16 @@ ESN_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_128
 export ADDITIONAL_LEFS = $(foreach m,$(ESN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(ESN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
+# Units timed by their models (ESN_BLOCKS) have an abstract view and a model per corner in
+# ESN_BLOCK_DIR/<unit>. They are left out of ADDITIONAL_LIBS, which synthesis also reads.
+ESN_BLOCKS ?=
+ESN_BLOCK_VIEWS = $(foreach b,$(ESN_BLOCKS),$(ESN_BLOCK_DIR)/$(b)/$(b))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(ESN_BLOCK_VIEWS))
+
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _WC.lib,$(ESN_BLOCK_VIEWS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _BC.lib,$(ESN_BLOCK_VIEWS))
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 

@@ -1,45 +1,84 @@
 # Cells, macros and worst setup paths of one synthesized block at the slow corner
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
 
 proc fail {message} {
   puts "synth $::env(DESIGN_NAME): $message"
   exit 1
 }
 
-# Cell and macro counts
-set stat_name $::env(REPORTS_DIR)/synth_stat.txt
-if {[catch {open $stat_name} stat_file]} {
-  fail "no synthesis report $stat_name"
-}
-set stat [read $stat_file]
-close $stat_file
-
-# A hierarchical netlist is counted in the report's totals over the whole hierarchy
-set hierarchy_start [string first "=== design hierarchy ===" $stat]
-if {$hierarchy_start >= 0} {
-  set stat [string range $stat $hierarchy_start end]
-}
-
-if {![regexp -line {^\s*(\d+)\s+\S+\s+cells\s*$} $stat -> cells]} {
-  fail "no cell count in $stat_name"
-}
-set macros 0
-set macro_lines [regexp -all -inline -line {^\s*(\d+)\s+[\d.eE+-]+\s+(fake\w+)\s*$} $stat]
-foreach {line count name} $macro_lines {
-  incr macros $count
+# Units named in ESN_BLOCKS are black boxes of this netlist, timed by the models that their own
+# runs wrote to ESN_BLOCK_DIR. The netlist is read directly, because its database step has no
+# view of them.
+set blocks [expr {[info exists ::env(ESN_BLOCKS)] ? $::env(ESN_BLOCKS) : {}}]
+if {[llength $blocks] > 0} {
+  foreach block $blocks {
+    foreach view [list $block.lef ${block}_WC.lib ${block}_BC.lib synth_stat.txt] {
+      if {![file exists $::env(ESN_BLOCK_DIR)/$block/$view]} {
+        fail "no $view of $block in $::env(ESN_BLOCK_DIR)/$block"
+      }
+    }
+  }
+  load_design 1_2_yosys.v 1_synth.sdc
+} else {
+  load_design 1_synth.odb 1_synth.sdc
 }
 
+# Cell and macro counts of a synthesis report
+#
+# A hierarchical netlist is counted in the report's totals over the whole hierarchy.
+proc read_counts {stat_name} {
+  if {[catch {open $stat_name} stat_file]} {
+    fail "no synthesis report $stat_name"
+  }
+  set stat [read $stat_file]
+  close $stat_file
+
+  set hierarchy_start [string first "=== design hierarchy ===" $stat]
+  if {$hierarchy_start >= 0} {
+    set stat [string range $stat $hierarchy_start end]
+  }
+  if {![regexp -line {^\s*(\d+)\s+\S+\s+cells\s*$} $stat -> cells]} {
+    fail "no cell count in $stat_name"
+  }
+  set macros 0
+  set macro_lines [regexp -all -inline -line {^\s*(\d+)\s+[\d.eE+-]+\s+(fake\w+)\s*$} $stat]
+  foreach {line count name} $macro_lines {
+    incr macros $count
+  }
+  return [list $cells $macros]
+}
+
+lassign [read_counts $::env(REPORTS_DIR)/synth_stat.txt] cells macros
+
+# A black box is one cell of the report and one instance of the netlist
 set netlist_cells 0
 set netlist_macros 0
+set block_instances [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   incr netlist_cells
-  if {[[$inst getMaster] isBlock]} {
+  set master [[$inst getMaster] getName]
+  if {$master in $blocks} {
+    dict incr block_instances $master
+  } elseif {[[$inst getMaster] isBlock]} {
     incr netlist_macros
   }
 }
 if {$netlist_cells != $cells || $netlist_macros != $macros} {
   fail "report counts $cells cells and $macros macros, netlist $netlist_cells and $netlist_macros"
+}
+
+set total_cells $cells
+set total_macros $macros
+foreach block $blocks {
+  if {![dict exists $block_instances $block]} {
+    fail "no instance of $block in the netlist"
+  }
+  set count [dict get $block_instances $block]
+  lassign [read_counts $::env(ESN_BLOCK_DIR)/$block/synth_stat.txt] block_cells block_macros
+  set total_cells [expr {$total_cells - $count + $count * $block_cells}]
+  set total_macros [expr {$total_macros + $count * $block_macros}]
+  puts "synth $::env(DESIGN_NAME): $count instances of $block timed by its model,\
+    $block_cells cells and $block_macros macros each"
 }
 
 # The reset tree is not buffered before placement, so recovery and removal checks are left out.
@@ -49,7 +88,7 @@ set sta_recovery_removal_checks_enabled 0
 # CORNERS=WC and CORNERS=BC time its setup and its hold in two runs.
 set setup_check [expr {"WC" in $::env(CORNERS)}]
 set hold_check [expr {"BC" in $::env(CORNERS)}]
-puts "synth $::env(DESIGN_NAME): cells $cells, macros $macros"
+puts "synth $::env(DESIGN_NAME): cells $total_cells, macros $total_macros"
 
 # Synthesis leaves some enables driving over a hundred loads from one small buffer. We size the
 # drivers as the floorplan step would, so the slack reflects logic depth rather than that slew.
@@ -59,6 +98,25 @@ if {![info exists ::env(ESN_TIMING_REPAIR)] || $::env(ESN_TIMING_REPAIR)} {
   repair_design
 } else {
   puts "synth $::env(DESIGN_NAME): drivers not sized (ESN_TIMING_REPAIR=0)"
+}
+
+# Timing model of the block at each corner, with the drivers sized
+#
+# The model keeps the block's boundary arcs: setup and hold from each input to the clock, clock
+# to each output, and input to output. Port delays are set aside while it is made.
+proc write_models {} {
+  if {![info exists ::env(ESN_TIMING_MODEL)] || !$::env(ESN_TIMING_MODEL)} {
+    return
+  }
+  foreach scene $::env(CORNERS) {
+    set model_name $::env(RESULTS_DIR)/$::env(DESIGN_NAME)_$scene.lib
+    write_timing_model -scene $scene -library_name $::env(DESIGN_NAME)_$scene \
+      -cell_name $::env(DESIGN_NAME) $model_name
+    if {![file exists $model_name]} {
+      fail "no timing model $model_name"
+    }
+    puts "synth $::env(DESIGN_NAME): timing model $model_name"
+  }
 }
 
 # Hold at the fast corner, for information only, because the clock is still ideal
@@ -76,6 +134,7 @@ if {$hold_check} {
     $hold_failing endpoints at or below 0 ps"
 }
 if {!$setup_check} {
+  write_models
   exit 0
 }
 
@@ -178,3 +237,5 @@ puts "failing endpoints by start and end unit: [dict size $unit_groups] groups"
 print_groups $unit_groups 1000
 puts "failing endpoints by start and end register: [dict size $register_groups] groups"
 print_groups $register_groups 100
+
+write_models
