@@ -42,7 +42,7 @@ UNIT_LOGS := $(BUILD)/unit/logs
 # Parts of the test target, the longest first; an included test list adds its own
 TEST_PARTS := test-top model-check unit
 
-.PHONY: all lint elab test unit mutants mutants-ci formal synth pnr clean coverage cover-report
+.PHONY: all lint elab test unit mutants mutants-ci formal synth pnr clean coverage cover-report timing-model-esn_group timing-esn_mem timing-esn_sensor
 
 # Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
@@ -204,21 +204,22 @@ synth-esn_sensor:
 # top's together cover the whole design.
 SYN_MODELS = $(abspath $(BUILD))/syn/models
 SYN_GROUP = $(SYN_RESULTS)/esn_group/base
+SYN_GROUP_MODEL = $(SYN_MODELS)/esn_group/esn_group.lef
 
-.PHONY: timing-model-esn_group
-timing-model-esn_group:
+$(SYN_GROUP_MODEL): $(call top_files,esn_mem) $(wildcard syn/*)
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
 	TMPDIR=/tmp $(call syn_flow,esn_group,base) synth
-	rm -f $(SYN_GROUP)/esn_group_WC.lib $(SYN_GROUP)/esn_group_BC.lib
+	rm -f $(SYN_GROUP)/esn_group_WC.lib $(SYN_GROUP)/esn_group_BC.lib $@
 	TMPDIR=/tmp $(call syn_flow,esn_group,base) ESN_TIMING_MODEL=1 run \
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
 	@mkdir -p $(SYN_MODELS)/esn_group
 	cp $(SYN_GROUP)/esn_group_WC.lib $(SYN_GROUP)/esn_group_BC.lib \
 	  $(abspath $(BUILD))/syn/reports/asap7/esn_group/base/synth_stat.txt $(SYN_MODELS)/esn_group/
-	$(PYTHON) syn/block_lef.py --netlist $(SYN_GROUP)/1_2_yosys.v --module esn_group \
-	  --output $(SYN_MODELS)/esn_group/esn_group.lef
+	$(PYTHON) syn/block_lef.py --netlist $(SYN_GROUP)/1_2_yosys.v --module esn_group --output $@
 
-timing-esn_mem timing-esn_sensor: timing-%: timing-model-esn_group
+timing-model-esn_group: $(SYN_GROUP_MODEL)
+
+timing-esn_mem timing-esn_sensor: timing-%: $(SYN_GROUP_MODEL)
 	TMPDIR=/tmp $(call syn_flow,$*,model) SYNTH_BLACKBOXES=esn_group \
 	  $(SYN_RESULTS)/$*/model/1_2_yosys.v
 	TMPDIR=/tmp $(call syn_flow,$*,model) ESN_BLOCKS=esn_group ESN_BLOCK_DIR=$(SYN_MODELS) run \
