@@ -8,6 +8,7 @@ module esn_membrane_writer
 #(
     parameter  int unsigned Depth        = 32,
     parameter  int unsigned MinRun       = 8,
+    parameter  int unsigned Slices       = 8,
     localparam int unsigned PtrWidth     = $clog2(Depth),
     localparam int unsigned MembraneBits = NumLanes * MembraneWidth
 ) (
@@ -15,7 +16,7 @@ module esn_membrane_writer
     input  logic                          rst_ni,
     input  logic                          core_all_clear_i,
     // Entries from the fire stage
-    input  logic                          neuron_writer_push_i,
+    input  logic       [        Slices:0] neuron_writer_push_i,
     input  addr_t                         neuron_writer_addr_i,
     input  logic                          neuron_writer_run_end_i,
     input  logic       [MembraneBits-1:0] neuron_writer_data_i,
@@ -60,6 +61,10 @@ module esn_membrane_writer
   logic read;
   logic [PtrWidth-1:0] read_addr;
   entry_t read_entry;
+  logic push;
+
+  // The push comes as copies of one flop, one for the queue pointers and one per RAM slice
+  assign push = neuron_writer_push_i[Slices];
 
   // Run length: up to the first context end among the queued entries, else all of them
   always_comb begin
@@ -93,7 +98,7 @@ module esn_membrane_writer
       read_q    <= '0;
       run_end_q <= '0;
     end else begin
-      if (neuron_writer_push_i) begin
+      if (push) begin
         write_q <= write_q + 1'b1;
         run_end_q[write_q] <= neuron_writer_run_end_i;
       end
@@ -111,13 +116,13 @@ module esn_membrane_writer
   esn_ram_1r1w #(
       .Depth (Depth),
       .Width (EntryWidth),
-      .Slices(1)
+      .Slices(Slices)
   ) u_entries (
       .clk_i  (clk_i),
-      .re_i   (read),
+      .re_i   ({Slices{read}}),
       .raddr_i(read_addr),
       .rdata_o(read_entry),
-      .we_i   (neuron_writer_push_i),
+      .we_i   (neuron_writer_push_i[Slices-1:0]),
       .waddr_i(write_q),
       .wdata_i({neuron_writer_addr_i, neuron_writer_data_i})
   );

@@ -57,6 +57,7 @@ module esn_neuron
   localparam int unsigned SpikePtrWidth = $clog2(SpikeDepth);
   localparam int unsigned MembranePtrWidth = $clog2(MembraneDepth);
   localparam int unsigned CountFieldWidth = 4;
+  localparam int unsigned MembraneSlices = 8;
 
   typedef logic signed [MembraneWidth:0] wide_membrane_t;
 
@@ -204,22 +205,38 @@ module esn_neuron
   // Write enables of the fire stage
   // The membrane store and the final membrane queue take their write enables from flops of
   // their own, loaded from stage 2. The fire stage's valid would otherwise fan out to every
-  // write mask bit of both RAMs and the queue's run counters.
-  lane_mask_t fire_write_lanes_q;
-  logic       fire_membrane_push_q;
+  // write mask bit of both RAMs and the queue's pointers. The queue's push is further copied,
+  // one flop per RAM slice, for the queue pointers and for the count here, because nothing
+  // buffers a net before placement. The copies are marked keep so that synthesis does not merge
+  // them again.
+  lane_mask_t                      fire_write_lanes_q;
+  logic       [MembraneSlices+1:0] fire_membrane_push_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fire_write_lanes_q   <= '0;
-      fire_membrane_push_q <= 1'b0;
+      fire_write_lanes_q <= '0;
     end else if (core_all_clear_i) begin
-      fire_write_lanes_q   <= '0;
-      fire_membrane_push_q <= 1'b0;
+      fire_write_lanes_q <= '0;
     end else begin
-      fire_write_lanes_q   <= (stage_valid_q[2] && stage_tag_q[2].row_valid) ?
+      fire_write_lanes_q <= (stage_valid_q[2] && stage_tag_q[2].row_valid) ?
           stage_tag_q[2].row.lanes : '0;
-      fire_membrane_push_q <= stage_valid_q[2] && stage_tag_q[2].write_membrane;
     end
+  end
+
+  for (genvar copy = 0; copy < MembraneSlices + 2; copy++) begin : gen_push_copy
+    (* keep *) logic push_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        push_q <= 1'b0;
+      end else if (core_all_clear_i) begin
+        push_q <= 1'b0;
+      end else begin
+        push_q <= stage_valid_q[2] && stage_tag_q[2].write_membrane;
+      end
+    end
+
+    assign fire_membrane_push_q[copy] = push_q;
   end
 
   // Membrane store
@@ -271,9 +288,10 @@ module esn_neuron
   // Output block address, stepped by four blocks at the start of every pass after the first.
   // The layer configuration changes only between layers while the unit is idle, and the first
   // row of a layer comes many cycles later, so the group's first block is taken while idle. The
-  // group's offset and the membrane base are added in two idle cycles, because the group index
-  // is a port and a three-way add on the layer settings would be the only such path here.
+  // group's offset and the membrane base are taken into flops and added in the next idle cycle,
+  // because the group index is a port and the layer settings arrive late from the sequencer.
   addr_t group_offset_q;
+  addr_t membrane_base_q;
   addr_t group_base_q;
   addr_t block_addr_q;
   addr_t block_addr;
@@ -284,7 +302,8 @@ module esn_neuron
       group_offset_q <=
           (group_index_i[0] ? seq_all_cfg_i.membrane_ob_stride : '0) +
           (group_index_i[1] ? {seq_all_cfg_i.membrane_ob_stride[AddrWidth-2:0], 1'b0} : '0);
-      group_base_q <= seq_all_cfg_i.membrane_base + group_offset_q;
+      membrane_base_q <= seq_all_cfg_i.membrane_base;
+      group_base_q <= membrane_base_q + group_offset_q;
     end
   end
 
@@ -420,7 +439,7 @@ module esn_neuron
   logic membrane_pop;
   logic membrane_writer_idle;
 
-  assign membrane_push = fire_membrane_push_q;
+  assign membrane_push = fire_membrane_push_q[MembraneSlices+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,12 +454,13 @@ module esn_neuron
 
   esn_membrane_writer #(
       .Depth (MembraneDepth),
-      .MinRun(MembraneMinRun)
+      .MinRun(MembraneMinRun),
+      .Slices(MembraneSlices)
   ) u_membrane_writer (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .core_all_clear_i       (core_all_clear_i),
-      .neuron_writer_push_i   (membrane_push),
+      .neuron_writer_push_i   (fire_membrane_push_q[MembraneSlices:0]),
       .neuron_writer_addr_i   (fire_addr_q),
       .neuron_writer_run_end_i(fire_tag.ctx_last),
       .neuron_writer_data_i   (fire_value_q),

@@ -20,6 +20,15 @@ foreach cell [tee -q -s result.string select -list t:\$mem_v2] {
   }
 }
 
+# Copies of a flop
+#
+# A flop copied to split its fanout is declared with the keep attribute. We move the attribute to
+# the flop cells, because a kept wire does not stop opt_merge from merging copies with the same
+# inputs back into one flop.
+set copies [tee -q -s result.string select -list w:* a:keep %i %ci1 {t:$*dff*} %i]
+setattr -set keep 1 w:* a:keep %i %ci1 {t:$*dff*} %i
+puts "canonicalize: [llength $copies] flops marked keep"
+
 # Units kept as modules of their own in hierarchical synthesis
 #
 # The frontend runs with instance caching, so instances of a unit with the same parameters share

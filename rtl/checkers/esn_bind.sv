@@ -283,8 +283,9 @@ module esn_bind;
       .membrane_count_i(8'(membrane_count_q)),
       .write_lanes_i(fire_write_lanes_q),
       .fire_lanes_i((fire_valid && fire_tag.row_valid) ? fire_tag.row.lanes : '0),
-      .membrane_push_i(fire_membrane_push_q),
-      .fire_membrane_push_i(fire_valid && fire_tag.write_membrane)
+      .membrane_push_i(fire_membrane_push_q[0]),
+      .fire_membrane_push_i(fire_valid && fire_tag.write_membrane),
+      .push_copies_agree_i(fire_membrane_push_q == '0 || fire_membrane_push_q == '1)
   );
 
   bind esn_gap_encoder esn_gap_encoder_chk u_gap_encoder_chk (

@@ -31,12 +31,14 @@ module esn_neuron_chk
     input lane_mask_t                     write_lanes_i,
     input lane_mask_t                     fire_lanes_i,
     input logic                           membrane_push_i,
-    input logic                           fire_membrane_push_i
+    input logic                           fire_membrane_push_i,
+    input logic                           push_copies_agree_i
 );
 
   fire_enables_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_lanes_i == fire_lanes_i && membrane_push_i == fire_membrane_push_i)
+      write_lanes_i == fire_lanes_i && membrane_push_i == fire_membrane_push_i
+      && push_copies_agree_i)
   else
     $error(
         "fire stage write enables %h/%b differ from the stage's %h/%b",
