@@ -94,6 +94,7 @@ module esn_accum
   logic          [    PsumSubBanks-1:0][RowWidth-1:0]                  issue_way_row;
   col_vec_t      [    PsumSubBanks-1:0]                                issue_way_cols;
   logic          [WeightIndexWidth-1:0]                                issue_weight_index;
+  logic          [WeightIndexWidth-1:0]                                lanes_weight_index;
   logic          [      NumStreams-1:0][NumLanes-1:0][WeightWidth-1:0] lanes_weights;
   logic                                                                lanes_weight_free;
 
@@ -121,6 +122,7 @@ module esn_accum
       .issue_lanes_way_row_o      (issue_way_row),
       .issue_lanes_way_cols_o     (issue_way_cols),
       .issue_lanes_weight_index_o (issue_weight_index),
+      .lanes_issue_weight_index_i (lanes_weight_index),
       .issue_lanes_weights_o      (lanes_weights),
       .lanes_issue_weight_free_i  (lanes_weight_free)
   );
@@ -143,7 +145,7 @@ module esn_accum
       .issue_lanes_way_cols_i    (issue_way_cols),
       .issue_lanes_weight_index_i(issue_weight_index),
       .lane_read_data_i          (lane_read_data),
-      .lanes_issue_weight_index_o(),
+      .lanes_issue_weight_index_o(lanes_weight_index),
       .issue_lanes_weights_i     (lanes_weights),
       .lanes_issue_weight_free_o (lanes_weight_free),
       .group_accum_commit_valid_i(group_accum_commit_valid_i),

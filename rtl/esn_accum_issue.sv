@@ -36,6 +36,7 @@ module esn_accum_issue
     output col_vec_t [PsumSubBanks-1:0] issue_lanes_way_cols_o,
     output logic [WeightIndexWidth-1:0] issue_lanes_weight_index_o,
     // Weight set read by the adder trees, and its release
+    input logic [WeightIndexWidth-1:0] lanes_issue_weight_index_i,
     output logic [NumStreams-1:0][NumLanes-1:0][WeightWidth-1:0] issue_lanes_weights_o,
     input logic lanes_issue_weight_free_i
 );
@@ -217,21 +218,24 @@ module esn_accum_issue
     end
   end
 
-  // Weights of the oldest held set, for the adder trees
-  // Sets are freed in issue order when the last bundle of their pair is in the lanes' stage 2,
-  // so the bundle there always reads the oldest held set. We keep a copy of that set in flops,
-  // loaded when the oldest set changes or is written, to keep the set select and its fanout out
-  // of the adder tree's cycle.
-  logic          [NumStreams-1:0][NumLanes-1:0][WeightWidth-1:0] read_weights_q;
-  weight_index_t                                                 read_index;
+  // Valid columns of the set that bundles issue from
+  // We keep them in flops so that the greedy choice starts at a flop rather than behind the set
+  // select. Both candidates (this set and the next one, either of them possibly written in this
+  // cycle) are prepared before the late pair end picks one.
+  col_vec_t      head_col_valid_q;
+  col_vec_t      stay_col_valid;
+  col_vec_t      advance_col_valid;
+  weight_index_t advance_index;
 
-  assign read_index = weight_free ? next_weight_index(weight_free_q) : weight_free_q;
+  assign advance_index = next_weight_index(weight_issue_q);
+  assign stay_col_valid = (weight_push && weight_write_q == weight_issue_q) ?
+      fetch_accum_weights_i.col_valid : head_col_valid_q;
+  assign advance_col_valid = (weight_push && weight_write_q == advance_index) ?
+      fetch_accum_weights_i.col_valid : weight_set_q[advance_index].col_valid;
 
   always_ff @(posedge clk_i) begin
-    if (weight_push && weight_write_q == read_index) begin
-      read_weights_q <= fetch_accum_weights_i.weights;
-    end else if (weight_free) begin
-      read_weights_q <= weight_set_q[read_index].weights;
+    if (weight_push || weight_issue_done) begin
+      head_col_valid_q <= weight_issue_done ? advance_col_valid : stay_col_valid;
     end
   end
 
@@ -249,7 +253,7 @@ module esn_accum_issue
   row_t          [PsumSubBanks-1:0] s0_way_row;
   col_vec_t      [PsumSubBanks-1:0] s0_way_cols;
 
-  assign head_col_valid = weight_set_q[weight_issue_q].col_valid;
+  assign head_col_valid = head_col_valid_q;
 
   // Per entry, without the greedy choice: its columns, whether it is the first queued event of
   // its sub-bank, and whether it lies before or at the pair end
@@ -354,6 +358,6 @@ module esn_accum_issue
   assign issue_lanes_way_row_o = s0_way_row;
   assign issue_lanes_way_cols_o = s0_way_cols;
   assign issue_lanes_weight_index_o = weight_issue_q;
-  assign issue_lanes_weights_o = read_weights_q;
+  assign issue_lanes_weights_o = weight_set_q[lanes_issue_weight_index_i].weights;
 
 endmodule

@@ -75,6 +75,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_intake.sv" -match "*'from_*"
 lint_off -rule UNUSEDSIGNAL -file "*/esn_binner_*.sv" -match "*'regs_all_cfg_i'*"
 // Only the macro build of the RAM wrapper reads its macro threshold
 lint_off -rule UNUSEDPARAM -file "*/esn_ram_1r1w.sv" -match "*MacroBits*"
-// The issue stage keeps its own copy of the weight set that the lanes read, so the lanes' set
-// index is left open and only the bound checker reads it
-lint_off -rule PINCONNECTEMPTY -file "*/esn_accum.sv" -match "*lanes_issue_weight_index_o*"

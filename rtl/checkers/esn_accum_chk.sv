@@ -4,8 +4,7 @@ module esn_accum_chk
 #(
     parameter  int unsigned StageCount = 5,
     parameter  int unsigned Window     = 5,
-    localparam int unsigned RowWidth   = $clog2(PsumSubBankRows),
-    localparam int unsigned WeightBits = NumStreams * NumLanes * WeightWidth
+    localparam int unsigned RowWidth   = $clog2(PsumSubBankRows)
 ) (
     input logic                                           clk_i,
     input logic                                           rst_ni,
@@ -55,8 +54,9 @@ module esn_accum_chk
     input logic          [             1:0]               issue_weight_index,
     input logic          [             1:0]               lanes_weight_index,
     input logic                                           lanes_weight_free,
-    input logic          [  WeightBits-1:0]               lanes_weights,
-    input logic          [  WeightBits-1:0]               held_weights,
+    input logic                                           weight_pending,
+    input col_vec_t                                       head_col_valid,
+    input col_vec_t                                       issue_col_valid,
     input lane_mask_t    [PsumSubBanks-1:0]               lane_read_data,
     input ordinal_t                                       commit_ordinal,
     input lane_mask_t                                     commit_lanes,
@@ -281,11 +281,11 @@ module esn_accum_chk
       issue_bundle.valid |-> !set_closing_q[issue_weight_index])
   else $error("weight set %0d issued before it was freed", issue_weight_index);
 
-  // The issue stage's copy of the oldest set is the set the lanes' stage 2 names
-  weights_of_named_set :
+  // The issue stage's copy of the valid columns is that of the set it issues from
+  head_columns_of_issue_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid |-> lanes_weights == held_weights)
-  else $error("stage 2 reads weights other than those of set %0d", lanes_weight_index);
+      weight_pending |-> head_col_valid == issue_col_valid)
+  else $error("issue stage holds columns %b, its weight set %b", head_col_valid, issue_col_valid);
 
   // Contexts: bundles until the context's end, commit reads only after its done, and bundles of
   // the next allocation at least three cycles after the last commit read and eight after the
