@@ -43,7 +43,7 @@ UNIT_LOGS := $(BUILD)/unit/logs
 # Parts of the test target, the longest first; an included test list adds its own
 TEST_PARTS := test-top model-check unit
 
-.PHONY: all lint elab test unit mutants mutants-ci formal synth pnr clean coverage cover-report
+.PHONY: all lint elab test unit mutants mutants-ci formal synth pnr clean coverage cover-report timing-model-esn_group timing-esn_mem timing-esn_sensor
 
 # Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
@@ -198,6 +198,34 @@ synth-esn_sensor:
 	  CACHED_REPORTS=$(SYN_ASSEMBLED)/synth_stat.txt synth
 	TMPDIR=/tmp $(call syn_flow,esn_sensor,base) run RUN_SCRIPT=$(abspath syn/timing.tcl) \
 	  RUN_LOG_NAME_STEM=timing
+
+# Whole-top timing with each group replaced by its timing model. The group is synthesized and
+# timed on its own, and that run writes a model per corner. The top is synthesized with the group
+# as a black box and timed flat with the models and an abstract view in the group's place, so the
+# paths between the core's units and the groups are timed too. The group's own report and the
+# top's together cover the whole design.
+SYN_MODELS = $(abspath $(BUILD))/syn/models
+SYN_GROUP = $(SYN_RESULTS)/esn_group/base
+SYN_GROUP_MODEL = $(SYN_MODELS)/esn_group/esn_group.lef
+
+$(SYN_GROUP_MODEL): $(call top_files,esn_mem) $(wildcard syn/*)
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	TMPDIR=/tmp $(call syn_flow,esn_group,base) synth
+	rm -f $(SYN_GROUP)/esn_group_WC.lib $(SYN_GROUP)/esn_group_BC.lib $@
+	TMPDIR=/tmp $(call syn_flow,esn_group,base) ESN_TIMING_MODEL=1 run \
+	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
+	@mkdir -p $(SYN_MODELS)/esn_group
+	cp $(SYN_GROUP)/esn_group_WC.lib $(SYN_GROUP)/esn_group_BC.lib \
+	  $(abspath $(BUILD))/syn/reports/asap7/esn_group/base/synth_stat.txt $(SYN_MODELS)/esn_group/
+	$(PYTHON) syn/block_lef.py --netlist $(SYN_GROUP)/1_2_yosys.v --module esn_group --output $@
+
+timing-model-esn_group: $(SYN_GROUP_MODEL)
+
+timing-esn_mem timing-esn_sensor: timing-%: $(SYN_GROUP_MODEL)
+	TMPDIR=/tmp $(call syn_flow,$*,model) SYNTH_BLACKBOXES=esn_group \
+	  $(SYN_RESULTS)/$*/model/1_2_yosys.v
+	TMPDIR=/tmp $(call syn_flow,$*,model) ESN_BLOCKS=esn_group ESN_BLOCK_DIR=$(SYN_MODELS) run \
+	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
 
 # ASAP7 layout through the same flow and constraints, from floorplan to the final reports. A
 # block past 40,000 cells does not fit the flow's memory on a 24 GB machine and is laid out unit

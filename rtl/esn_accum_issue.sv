@@ -218,6 +218,27 @@ module esn_accum_issue
     end
   end
 
+  // Valid columns of the set that bundles issue from
+  // We keep them in flops so that the greedy choice starts at a flop rather than behind the set
+  // select. Both candidates (this set and the next one, either of them possibly written in this
+  // cycle) are prepared before the late pair end picks one.
+  col_vec_t      head_col_valid_q;
+  col_vec_t      stay_col_valid;
+  col_vec_t      advance_col_valid;
+  weight_index_t advance_index;
+
+  assign advance_index = next_weight_index(weight_issue_q);
+  assign stay_col_valid = (weight_push && weight_write_q == weight_issue_q) ?
+      fetch_accum_weights_i.col_valid : head_col_valid_q;
+  assign advance_col_valid = (weight_push && weight_write_q == advance_index) ?
+      fetch_accum_weights_i.col_valid : weight_set_q[advance_index].col_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (weight_push || weight_issue_done) begin
+      head_col_valid_q <= weight_issue_done ? advance_col_valid : stay_col_valid;
+    end
+  end
+
   // Stage 0: bundle issue
   col_vec_t                         head_col_valid;
   col_vec_t      [      Window-1:0] head_active;
@@ -232,7 +253,7 @@ module esn_accum_issue
   row_t          [PsumSubBanks-1:0] s0_way_row;
   col_vec_t      [PsumSubBanks-1:0] s0_way_cols;
 
-  assign head_col_valid = weight_set_q[weight_issue_q].col_valid;
+  assign head_col_valid = head_col_valid_q;
 
   // Per entry, without the greedy choice: its columns, whether it is the first queued event of
   // its sub-bank, and whether it lies before or at the pair end
