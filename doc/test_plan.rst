@@ -547,6 +547,12 @@ six that had failed on the rules of the result registers, the idle close and
 the class words of an errored beat, so ``TB_SENSOR_KNOWN_FAIL`` is empty. In
 ``sensor_class_read_error`` two words of the first beat go out before the
 error on the second. ``make test-sensor-long`` was not run on this design.
+With the read checks above and ``sensor_reset_class`` added, ``make
+test-sensor`` passed all 27 tests in about 15 minutes after an 8-minute
+build, at a load average above 30. ``make cover-report`` over that run and
+the ``make test-top`` run with the structure read check passed, with
+``abort.DescReq`` and ``error.Aborted.DescReq`` the two known unhit
+points.
 
 ============================  ======================================  ==========================
 Item                          Test and what it checks                 Make target
