@@ -30,6 +30,7 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
 COVERAGE ?=
 COVERAGE_FLAGS := --coverage-line --coverage-toggle dv/cover/coverage.vlt
 COVERAGE_DATA = $(abspath $(BUILD))/data
+DATA_DIR = $(if $(COVERAGE),$(COVERAGE_DATA))
 UNIT_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j 1
 ifneq ($(COVERAGE),)
 UNIT_VFLAGS += $(COVERAGE_FLAGS)
@@ -79,7 +80,7 @@ elab-%:
 	TMPDIR=/tmp ESN_TOP=$* $(YOSYS) -q -c syn/elab.tcl
 
 unit-%:
-	@mkdir -p $(BUILD)/unit/$*
+	@mkdir -p $(BUILD)/unit/$* $(DATA_DIR)
 	$(VERILATOR) $(UNIT_VFLAGS) -Mdir $(BUILD)/unit/$* -o tb_$* --top-module tb_$* \
 	  $(shell sed -e 's/\#.*//' dv/unit/$*/files.f) dv/unit/$*/tb_$*.sv > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }

@@ -153,10 +153,11 @@ sensor-list:
 # One test, in the foreground, failing like the test does
 sensor-%: $(SENSOR_BIN)
 	$(if $(TB_ARGS_sensor_$*),,$(error sensor: no test named sensor_$*))
+	@mkdir -p $(SENSOR_LOGS) $(DATA_DIR)
 	$(SENSOR_BIN) $(TB_RUNFLAGS) $(TB_ARGS_sensor_$*) +name=sensor_$*
 
 sensor-result-%: $(SENSOR_BIN)
-	@mkdir -p $(SENSOR_LOGS)
+	@mkdir -p $(SENSOR_LOGS) $(DATA_DIR)
 	@$(SENSOR_BIN) $(TB_RUNFLAGS) $(TB_ARGS_$*) +name=$* > $(SENSOR_LOGS)/$*.log 2>&1; \
 	  echo $$? > $(SENSOR_LOGS)/$*.status; \
 	  grep -E '^(PASS|FAIL) ' $(SENSOR_LOGS)/$*.log | tail -1 \

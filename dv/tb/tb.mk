@@ -345,11 +345,12 @@ tb-list:
 # One test, in the foreground, failing like the test does
 tb-%: $(TB_BIN)
 	$(if $(TB_ARGS_$*),,$(error tb: no test named $*))
+	@mkdir -p $(TB_LOGS) $(DATA_DIR)
 	$(TB_BIN) $(TB_RUNFLAGS) $(TB_ARGS_$*) +name=$*
 
 # One test of a list, with its log and exit status kept for the summary
 tb-result-%: $(TB_BIN)
-	@mkdir -p $(TB_LOGS)
+	@mkdir -p $(TB_LOGS) $(DATA_DIR)
 	@$(TB_BIN) $(TB_RUNFLAGS) $(TB_ARGS_$*) +name=$* > $(TB_LOGS)/$*.log 2>&1; \
 	  echo $$? > $(TB_LOGS)/$*.status; \
 	  grep -E '^(PASS|FAIL) ' $(TB_LOGS)/$*.log | tail -1 \
