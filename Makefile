@@ -126,10 +126,13 @@ cover-report:
 # make test with coverage on, in its own build folder, then the data merged and summarized per
 # RTL unit. A unit fails below COVERAGE_MIN percent of its lines or of its branches, unless the
 # lines are listed with their reasons in dv/cover/coverage_waivers.tsv. Every unit testbench
-# and every test of the lists must have written its data file.
+# and every test of the lists must have written its data file. A failing test ends in $fatal,
+# which exits before Verilator writes the data, so the known failures are only noted.
 COVERAGE_MIN ?= 90
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_EXPECT = $(addprefix unit_,$(UNITS)) $(addprefix top_,$(TB_TESTS) $(TB_SENSOR_TESTS))
+COVERAGE_KNOWN = $(addprefix top_,$(TB_KNOWN_FAIL) $(TB_SENSOR_KNOWN_FAIL))
+COVERAGE_EXPECT = $(filter-out $(COVERAGE_KNOWN),$(addprefix unit_,$(UNITS)) \
+  $(addprefix top_,$(TB_TESTS) $(TB_SENSOR_TESTS)))
 COVERAGE_MAKE = $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) COVERAGE=1
 
 # The two top-level testbenches are built one after the other before the lists run, because
@@ -139,7 +142,7 @@ coverage:
 	@status=0; $(COVERAGE_MAKE) tb-build && $(COVERAGE_MAKE) sensor-build || status=1; \
 	  $(COVERAGE_MAKE) test || status=1; \
 	  $(PYTHON) dv/cover/coverage_summary.py --data $(COVERAGE_BUILD)/data \
-	    --expect $(COVERAGE_EXPECT) --merged $(COVERAGE_BUILD)/merged.dat \
+	    --expect $(COVERAGE_EXPECT) --known $(COVERAGE_KNOWN) --merged $(COVERAGE_BUILD)/merged.dat \
 	    --sources $(call top_files,esn_mem) $(call top_files,esn_sensor) \
 	    --waivers dv/cover/coverage_waivers.tsv --minimum $(COVERAGE_MIN) || status=1; \
 	  exit $$status

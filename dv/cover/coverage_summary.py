@@ -67,6 +67,8 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--expect", nargs="*", default=[],
                         help="names of the data files that the runs must have written")
+    parser.add_argument("--known", nargs="*", default=[],
+                        help="names of the data files of known failures, which may be missing")
     parser.add_argument("--merged", required=True)
     parser.add_argument("--sources", nargs="+", required=True)
     parser.add_argument("--waivers", required=True)
@@ -78,6 +80,9 @@ def main():
     missing = [name for name in args.expect if not (data / f"{name}.dat").exists()]
     for name in missing:
         print(f"coverage: FAIL no data file {name}.dat in {data}")
+    for name in args.known:
+        if not (data / f"{name}.dat").exists():
+            print(f"coverage: note: no data file {name}.dat from a known failure")
     if not files:
         print(f"coverage: FAIL no data files in {data}")
         return 1
