@@ -333,6 +333,7 @@ module tb_fetch_env
   bit layer_skew;
   bit layer_idle;
   int layer_min_rate;
+  bit layer_busy;
   int out_height;
   int out_width;
   int in_blocks;
@@ -595,9 +596,9 @@ module tb_fetch_env
       bit group_exists;
       bit keep_active;
       int first_row;
-      // A layer with a rate floor or a skew meant to force escapes must keep this group busy in
-      // every tile, or the floor and the coverage would depend on the seed
-      keep_active = layer_min_rate != 0 || layer_skew;
+      // A layer with a rate floor, a skew meant to force escapes or a full ring to reach must keep
+      // this group busy in every tile, or the floor and the coverage would depend on the seed
+      keep_active = layer_min_rate != 0 || layer_skew || layer_busy;
       group_exists = gen_chance(90) || keep_active;
       blocks = new[in_blocks * kernel_positions];
       foreach (blocks[j]) blocks[j] = make_block();
@@ -1049,34 +1050,37 @@ module tb_fetch_env
     bit skew;
     bit idle;
     int min_rate;
+    bit busy;
   } layer_t;
 
-  // height width cin k s p w density steps passes invalid special error abort, handshake odds
+  // height width cin k s p w density steps passes invalid special error abort, handshake odds,
+  // tile rows, skew, idle, rate floor, busy
   layer_t layers[] = '{
-      '{32, 32, 32, 3, 1, 1, 4, 100, 2, 1, 3, 3, 0, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{12, 16, 16, 1, 1, 0, 8, 500, 3, 2, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{20, 24, 48, 7, 2, 3, 5, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{24, 20, 36, 3, 2, 0, 6, 300, 1, 1, 5, 10, 3, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{12, 60, 16, 5, 1, 1, 7, 50, 2, 1, 5, 20, 10, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{16, 128, 20, 5, 2, 2, 3, 10, 2, 1, 5, 20, 3, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{8, 10, 160, 5, 1, 2, 4, 150, 3, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{6, 128, 16, 3, 1, 1, 8, 900, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{10, 9, 256, 3, 1, 1, 4, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{3, 5, 7, 3, 2, 1, 3, 300, 4, 2, 10, 10, 5, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{16, 16, 64, 3, 1, 1, 4, 200, 3, 1, 5, 5, 2, 7, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{9, 32, 40, 7, 1, 3, 6, 150, 2, 1, 5, 10, 5, 0, 70, 80, 60, 80, 0, 0, 0, 0},
-      '{14, 40, 32, 5, 2, 1, 5, 120, 2, 1, 5, 10, 5, 0, 30, 30, 20, 40, 0, 0, 0, 0},
-      '{32, 32, 64, 3, 1, 1, 4, 100, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 16, 0, 0, 270},
-      '{32, 128, 16, 3, 1, 1, 3, 10, 2, 1, 0, 10, 0, 0, 95, 100, 100, 100, 16, 0, 0, 0},
-      '{16, 32, 16, 3, 1, 1, 8, 0, 2, 1, 0, 0, 0, 0, 90, 90, 90, 90, 12, 1, 0, 0},
-      '{20, 64, 32, 5, 2, 2, 5, 0, 2, 1, 0, 0, 0, 0, 50, 60, 70, 90, 8, 1, 0, 0},
-      '{8, 8, 64, 3, 1, 1, 4, 100, 2, 2, 0, 0, 0, 0, 90, 90, 90, 5, 0, 0, 1, 0},
-      '{8, 8, 64, 3, 1, 1, 4, 100, 2, 2, 0, 0, 0, 0, 90, 90, 90, 5, 0, 0, 0, 0},
-      '{8, 128, 4, 1, 1, 0, 8, 900, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 8, 0, 0, 0},
-      '{8, 128, 4, 1, 1, 0, 3, 50, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 8, 0, 0, 0},
+      '{32, 32, 32, 3, 1, 1, 4, 100, 2, 1, 3, 3, 0, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{12, 16, 16, 1, 1, 0, 8, 500, 3, 2, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{20, 24, 48, 7, 2, 3, 5, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{24, 20, 36, 3, 2, 0, 6, 300, 1, 1, 5, 10, 3, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{12, 60, 16, 5, 1, 1, 7, 50, 2, 1, 5, 20, 10, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{16, 128, 20, 5, 2, 2, 3, 10, 2, 1, 5, 20, 3, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{8, 10, 160, 5, 1, 2, 4, 150, 3, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{6, 128, 16, 3, 1, 1, 8, 900, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{10, 9, 256, 3, 1, 1, 4, 200, 2, 1, 5, 5, 2, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{3, 5, 7, 3, 2, 1, 3, 300, 4, 2, 10, 10, 5, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{16, 16, 64, 3, 1, 1, 4, 200, 3, 1, 5, 5, 2, 7, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{9, 32, 40, 7, 1, 3, 6, 150, 2, 1, 5, 10, 5, 0, 70, 80, 60, 80, 0, 0, 0, 0, 0},
+      '{14, 40, 32, 5, 2, 1, 5, 120, 2, 1, 5, 10, 5, 0, 30, 30, 20, 40, 0, 0, 0, 0, 0},
+      '{32, 32, 64, 3, 1, 1, 4, 100, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 16, 0, 0, 270, 0},
+      '{32, 128, 16, 3, 1, 1, 3, 10, 2, 1, 0, 10, 0, 0, 95, 100, 100, 100, 16, 0, 0, 0, 0},
+      '{16, 32, 16, 3, 1, 1, 8, 0, 2, 1, 0, 0, 0, 0, 90, 90, 90, 90, 12, 1, 0, 0, 0},
+      '{20, 64, 32, 5, 2, 2, 5, 0, 2, 1, 0, 0, 0, 0, 50, 60, 70, 90, 8, 1, 0, 0, 0},
+      '{8, 8, 64, 3, 1, 1, 4, 100, 2, 2, 0, 0, 0, 0, 90, 90, 90, 5, 0, 0, 1, 0, 0},
+      '{8, 8, 64, 3, 1, 1, 4, 100, 2, 2, 0, 0, 0, 0, 90, 90, 90, 5, 0, 0, 0, 0, 0},
+      '{8, 128, 4, 1, 1, 0, 8, 900, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 8, 0, 0, 0, 0},
+      '{8, 128, 4, 1, 1, 0, 3, 50, 2, 1, 0, 0, 0, 0, 95, 100, 100, 100, 8, 0, 0, 0, 0},
       // Every pair is its item's last, every channel row is longer than the beat FIFO and so
-      // private, and four windows fill the ring, so items end with private rows still to read
-      '{12, 128, 32, 1, 1, 0, 8, 700, 4, 1, 0, 0, 0, 0, 90, 15, 90, 90, 6, 0, 0, 0}
+      // private, and four windows fill the ring, so items end with private rows still to read.
+      // The group has entries in every tile, because an idle tile reads no rows.
+      '{12, 128, 32, 1, 1, 0, 8, 700, 4, 1, 0, 0, 0, 0, 90, 15, 90, 90, 6, 0, 0, 0, 1}
   };
   int only_layer;
   int first_layer;
@@ -1132,6 +1136,7 @@ module tb_fetch_env
       layer_skew = layers[n].skew;
       layer_idle = layers[n].idle;
       layer_min_rate = layers[n].min_rate;
+      layer_busy = layers[n].busy;
       run_layer(layers[n].height, layers[n].width, layers[n].channels, layers[n].kernel,
                 layers[n].stride, layers[n].pad, layers[n].code_width, layers[n].permil,
                 layers[n].timesteps, layers[n].passes, layers[n].invalid, layers[n].special,
