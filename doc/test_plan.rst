@@ -891,24 +891,29 @@ errors at time zero. Both now start in reset and check only after it.
 
 Every unit testbench was run once on seeds 1 to 10 (``make unit-<name>
 SEED=1`` and the built testbench with ``+verilator+seed+2`` to ``+10``).
-Five of the 180 runs failed, none of them at time zero:
+One of the 180 runs failed:
 
 ==============  ========  ===================================================
 Testbench       Seeds     First failure
 ==============  ========  ===================================================
-``tb_binner``   3         Start 18 of the binner presents chain base
-                          0x0000C000 (set 0) where the testbench expects
-                          0x0000C100 (set 1), at time 59889. Not yet
-                          explained.
-``tb_fetch``    2, 3, 9,  The run ends without an item that finished with
-                10        private reads owed while the ring was full, in one
-                          of the two SPUs. This is a floor of the testbench,
-                          not a mismatch: its item-end layer makes that case
-                          likely, not certain.
+``tb_binner``   9         The binner's ``read_req_held`` assertion fails at
+                          time 146751. A count read-back request of one beat
+                          waits for ready when the DMA reports an error on
+                          a beat of the request before it, and the class
+                          unit halts and withdraws the waiting request in
+                          the next cycle, with no flush. The checker
+                          requires a request to stay until it is taken or a
+                          flush drops it, so the RTL or the checker must
+                          change. The testbench's stimulus is legal here.
 ==============  ========  ===================================================
 
-Every other run passed, ``tb_commit`` and ``tb_seq`` included on all ten
-seeds.
+Every other run passed. ``tb_binner`` no longer fails seed 3, and
+``tb_fetch`` passes all ten seeds. Its item-end layer (the last of its
+table) used to leave the group without mask entries in some tiles, like the
+other layers, and an idle tile reads no rows, so on some seeds one SPU never
+read a finished item's private rows with the ring full. That layer now
+keeps the group busy in every tile, and each SPU then counts 1,067 to 1,787
+such reads over seeds 1 to 10.
 
 ``tb_fetch`` and ``tb_sbuf`` read no signal of the unit they test. At the
 end of the run they read event counts from the unit's bound checker
