@@ -343,13 +343,16 @@ def prove(row, source, work, limit):
         return "equivalent"
 
     # The same netlist after elaboration and constant folding is the cheapest proof, and it does
-    # not map the RAM models
+    # not map the RAM models. Internal names are numbered in the order their cells were made, so a
+    # fault that adds or removes a cell shifts every later name. They are numbered again after
+    # the clean-up to keep such a fault from failing the comparison.
     netlists = []
     for name, root in (("gold", ROOT), ("gate", source)):
         files = " ".join(str(root / path) for path in rtl_sources())
         status = yosys([f"read_slang --top {top} {files}", f"hierarchy -top {top}", "proc",
                         "opt -full", "opt_clean -purge", "attrmap -remove src",
-                        "attrmap -modattr -remove src", f"write_rtlil {work / name}.il"],
+                        "attrmap -modattr -remove src", "rename -enumerate",
+                        f"write_rtlil {work / name}.il"],
                        work, f"netlist_{name}", limit)
         if status is None:
             return "timeout"
