@@ -175,3 +175,6 @@ test-sensor-long: $(SENSOR_BIN)
 	@rm -f $(addprefix $(SENSOR_LOGS)/,$(addsuffix .status,$(TB_SENSOR_TESTS_LONG)))
 	@$(MAKE) --no-print-directory $(addprefix sensor-result-,$(TB_SENSOR_TESTS_LONG))
 	@$(call TB_SUMMARY,$(TB_SENSOR_TESTS_LONG),test-sensor-long)
+
+# Cycle watchdogs of the lists above
+include $(TB_DIR)/watchdog.mk

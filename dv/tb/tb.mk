@@ -393,3 +393,6 @@ test-sparsity: $(TB_BIN)
 	@rm -f $(addprefix $(TB_LOGS)/,$(addsuffix .status,$(TB_SPARSITY)))
 	@$(MAKE) --no-print-directory $(addprefix tb-result-,$(TB_SPARSITY))
 	@$(call TB_SUMMARY,$(TB_SPARSITY),test-sparsity)
+
+# Cycle watchdogs of the lists above
+include $(TB_DIR)/watchdog.mk

@@ -1,0 +1,141 @@
+# Cycle watchdogs, four times the cycles of a test's clean run rounded up to a thousand
+
+# esn_mem list
+WATCHDOG_top_smoke := 7000
+WATCHDOG_top_regs := 4000
+WATCHDOG_top_shapes := 51000
+WATCHDOG_top_k1 := 72000
+WATCHDOG_top_k3 := 84000
+WATCHDOG_top_k5 := 108000
+WATCHDOG_top_k7 := 138000
+WATCHDOG_top_k3_pads := 81000
+WATCHDOG_top_k5_pads := 119000
+WATCHDOG_top_k7_pads := 167000
+WATCHDOG_top_code_widths := 45000
+WATCHDOG_top_channels := 75000
+WATCHDOG_top_channels_narrow := 28000
+WATCHDOG_top_channels_wide := 190000
+WATCHDOG_top_maps := 30000
+WATCHDOG_top_classifier_1x1 := 48000
+WATCHDOG_top_timesteps := 44000
+WATCHDOG_top_latency_bp := 34000
+WATCHDOG_top_streams := 48000
+WATCHDOG_top_sparsity := 87000
+WATCHDOG_top_contexts := 49000
+
+# esn_mem list, not run: the testbench default
+WATCHDOG_top_psum_hits := 2000000
+WATCHDOG_top_neuron := 2000000
+WATCHDOG_top_busy := 2000000
+WATCHDOG_top_repeat := 2000000
+WATCHDOG_top_abort := 2000000
+WATCHDOG_top_abort_write := 2000000
+WATCHDOG_top_abort_early := 2000000
+WATCHDOG_top_abort_streamed_k7 := 2000000
+WATCHDOG_top_reset := 2000000
+WATCHDOG_top_reset_write := 2000000
+WATCHDOG_top_reset_points := 2000000
+WATCHDOG_top_reset_points_streamed := 2000000
+WATCHDOG_top_err_read := 2000000
+WATCHDOG_top_err_write := 2000000
+WATCHDOG_top_err_streamed := 2000000
+WATCHDOG_top_err_desc := 2000000
+WATCHDOG_top_err_shape := 2000000
+WATCHDOG_top_err_malformed := 2000000
+WATCHDOG_top_err_masktable := 2000000
+WATCHDOG_perf_target := 2000000
+WATCHDOG_perf_skew := 2000000
+WATCHDOG_top_ext_chains := 2000000
+WATCHDOG_top_pruned_blocks := 2000000
+WATCHDOG_top_err_streamed_decerr := 2000000
+WATCHDOG_top_abort_streamed_write := 2000000
+WATCHDOG_top_review_r2 := 2000000
+WATCHDOG_top_review_r3 := 2000000
+WATCHDOG_top_maps_1x1 := 2000000
+WATCHDOG_top_layer_change := 2000000
+WATCHDOG_top_next_desc := 2000000
+WATCHDOG_top_next_read_err := 2000000
+WATCHDOG_top_next_masktable := 2000000
+WATCHDOG_top_abort_next := 2000000
+WATCHDOG_top_first_tile := 2000000
+WATCHDOG_top_decoder_queue := 2000000
+WATCHDOG_top_header := 2000000
+WATCHDOG_top_timesteps_mid := 2000000
+WATCHDOG_top_abort_states := 2000000
+WATCHDOG_top_reset_states := 2000000
+WATCHDOG_top_matrix_short_k1 := 2000000
+WATCHDOG_top_matrix_short_k3 := 2000000
+WATCHDOG_top_matrix_short_k5 := 2000000
+WATCHDOG_top_matrix_short_k7 := 2000000
+
+# esn_mem long list
+WATCHDOG_top_channels_512 := 577000
+WATCHDOG_top_map_128 := 204000
+WATCHDOG_top_abort_streamed := 111000
+WATCHDOG_top_reset_streamed := 190000
+WATCHDOG_top_random_1 := 100000
+WATCHDOG_top_random_2 := 63000
+WATCHDOG_top_random_3 := 270000
+WATCHDOG_top_latency_1 := 25000
+
+# esn_mem long list, not run: ten times an estimate from the nearest measured run
+WATCHDOG_top_latency_600 := 600000
+WATCHDOG_top_streamed_batch := 6000000
+WATCHDOG_perf_target_w8 := 250000
+WATCHDOG_perf_chain := 1000000
+WATCHDOG_top_matrix_k1 := 360000
+WATCHDOG_top_matrix_k3 := 630000
+WATCHDOG_top_matrix_k5 := 810000
+WATCHDOG_top_matrix_k7 := 1040000
+WATCHDOG_top_review_r11 := 300000
+WATCHDOG_top_matrix_k3_bp := 1260000
+WATCHDOG_top_ring_private := 1300000
+
+# Sparsity runs, not run: ten times an estimate from the nearest measured run
+WATCHDOG_perf_sparsity_50 := 750000
+WATCHDOG_perf_sparsity_90 := 210000
+WATCHDOG_perf_sparsity_95 := 210000
+WATCHDOG_perf_sparsity_99 := 210000
+
+# esn_sensor list
+WATCHDOG_sensor_smoke := 125000
+
+# esn_sensor list, not run: the testbench default
+WATCHDOG_sensor_rates := 2000000
+WATCHDOG_sensor_window_long := 2000000
+WATCHDOG_sensor_wrap := 2000000
+WATCHDOG_sensor_backward := 2000000
+WATCHDOG_sensor_range := 2000000
+WATCHDOG_sensor_still_markers := 2000000
+WATCHDOG_sensor_still_idle := 2000000
+WATCHDOG_sensor_idle_edges := 2000000
+WATCHDOG_sensor_backpressure := 2000000
+WATCHDOG_sensor_enable := 2000000
+WATCHDOG_sensor_abort := 2000000
+WATCHDOG_sensor_abort_class := 2000000
+WATCHDOG_sensor_reset := 2000000
+WATCHDOG_sensor_race := 2000000
+WATCHDOG_sensor_scan_error := 2000000
+WATCHDOG_sensor_reenable := 2000000
+WATCHDOG_sensor_enable_running := 2000000
+WATCHDOG_sensor_scan_error_running := 2000000
+WATCHDOG_sensor_class_error := 2000000
+WATCHDOG_sensor_abort_scan := 2000000
+WATCHDOG_sensor_idle_close := 2000000
+WATCHDOG_sensor_counters_live := 2000000
+WATCHDOG_sensor_result_race := 2000000
+WATCHDOG_sensor_header := 2000000
+WATCHDOG_sensor_class_read_error := 2000000
+
+# esn_sensor long list, not run: ten times an estimate from the nearest measured run
+WATCHDOG_sensor_map_128 := 4000000
+WATCHDOG_sensor_deep := 1000000
+WATCHDOG_sensor_many := 5000000
+# The watchdog goes ahead of a test's own plusargs, because the testbench takes the first
+# +timeout it is given. A test without a value keeps the testbench default and is named here.
+define watchdog_add
+$(if $(TB_ARGS_$(1)),$(if $(filter +timeout=%,$(firstword $(TB_ARGS_$(1)))),,$(if $(WATCHDOG_$(1)),$(eval TB_ARGS_$(1) := +timeout=$(WATCHDOG_$(1)) $$(TB_ARGS_$(1))),$(warning watchdog: no cycle limit for $(1)))))
+endef
+
+$(foreach name,$(TB_TESTS) $(TB_TESTS_LONG) $(TB_SPARSITY) $(TB_SENSOR_TESTS) \
+  $(TB_SENSOR_TESTS_LONG),$(call watchdog_add,$(name)))
