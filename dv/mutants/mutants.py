@@ -324,6 +324,29 @@ def yosys(script, work, name, limit):
                    work / f"{name}.out", limit)
 
 
+def same_netlists(top, source, work, limit, keep_hierarchy):
+    # Internal names are numbered in the order their cells were made, so a fault that adds or
+    # removes a cell shifts every later name. They are numbered again after the clean-up to keep
+    # such a fault from failing the comparison.
+    texts = []
+    for name, root in (("gold", ROOT), ("gate", source)):
+        tag = ("kept_" if keep_hierarchy else "") + name
+        files = " ".join(str(root / path) for path in rtl_sources())
+        script = [f"read_slang --top {top}{' --keep-hierarchy' if keep_hierarchy else ''} {files}",
+                  f"hierarchy -top {top}", "proc", "opt -full", "opt_clean -purge"]
+        if keep_hierarchy:
+            script += ["flatten", "opt_clean -purge"]
+        script += ["attrmap -remove src", "attrmap -modattr -remove src", "rename -enumerate",
+                   f"write_rtlil {work / tag}.il"]
+        status = yosys(script, work, f"netlist_{tag}", limit)
+        if status is None:
+            return "timeout"
+        if status != 0:
+            return "failed"
+        texts.append((work / f"{tag}.il").read_text())
+    return "same" if texts[0] == texts[1] else "different"
+
+
 def prove(row, source, work, limit):
     # A row with a harness in dv/mutants/proofs is proved against the contract of the module's
     # callers that the harness assumes, on the original and on the mutated sources
@@ -343,24 +366,18 @@ def prove(row, source, work, limit):
         return "equivalent"
 
     # The same netlist after elaboration and constant folding is the cheapest proof, and it does
-    # not map the RAM models. Internal names are numbered in the order their cells were made, so a
-    # fault that adds or removes a cell shifts every later name. They are numbered again after
-    # the clean-up to keep such a fault from failing the comparison.
-    netlists = []
-    for name, root in (("gold", ROOT), ("gate", source)):
-        files = " ".join(str(root / path) for path in rtl_sources())
-        status = yosys([f"read_slang --top {top} {files}", f"hierarchy -top {top}", "proc",
-                        "opt -full", "opt_clean -purge", "attrmap -remove src",
-                        "attrmap -modattr -remove src", "rename -enumerate",
-                        f"write_rtlil {work / name}.il"],
-                       work, f"netlist_{name}", limit)
-        if status is None:
+    # not map the RAM models. With the hierarchy kept, each module is folded on its own and the
+    # design is flattened after, which folds a constant or an unused signal that crosses a port
+    # and costs far less on a whole top. The flat elaboration is the fallback, because keeping
+    # the hierarchy is experimental in read_slang.
+    for keep_hierarchy in (True, False):
+        compared = same_netlists(top, source, work, limit, keep_hierarchy)
+        if compared == "timeout":
             return "timeout"
-        if status != 0:
-            return "error"
-        netlists.append((work / f"{name}.il").read_text())
-    if netlists[0] == netlists[1]:
-        return "equivalent"
+        if compared == "same":
+            return "equivalent"
+    if compared == "failed":
+        return "error"
 
     # Combinational equivalence of the mutated module with the original, their flops matched by
     # name: every matched net must follow from the matched nets and inputs that feed it. The
