@@ -326,14 +326,16 @@ def yosys(script, work, name, limit):
 
 def same_netlists(top, source, work, limit, keep_hierarchy):
     # Internal names are numbered in the order their cells were made, so a fault that adds or
-    # removes a cell shifts every later name. They are numbered again after the clean-up to keep
-    # such a fault from failing the comparison.
+    # removes a cell shifts every later name, and some passes order bits by name. They are
+    # numbered again before the folding and after the clean-up to keep such a fault from
+    # failing the comparison.
     texts = []
     for name, root in (("gold", ROOT), ("gate", source)):
         tag = ("kept_" if keep_hierarchy else "") + name
         files = " ".join(str(root / path) for path in rtl_sources())
         script = [f"read_slang --top {top}{' --keep-hierarchy' if keep_hierarchy else ''} {files}",
-                  f"hierarchy -top {top}", "proc", "opt -full", "opt_clean -purge"]
+                  f"hierarchy -top {top}", "proc", "rename -enumerate -pattern $early%", "opt -full",
+                  "opt_clean -purge"]
         if keep_hierarchy:
             script += ["flatten", "opt_clean -purge"]
         script += ["attrmap -remove src", "attrmap -modattr -remove src", "rename -enumerate",
