@@ -131,8 +131,9 @@ WATCHDOG_sensor_class_read_error := 2000000
 WATCHDOG_sensor_map_128 := 4000000
 WATCHDOG_sensor_deep := 1000000
 WATCHDOG_sensor_many := 5000000
+
 # The watchdog goes ahead of a test's own plusargs, because the testbench takes the first
-# +timeout it is given. A test without a value keeps the testbench default and is named here.
+# +timeout it is given. A test without a value keeps the testbench default, with a warning.
 define watchdog_add
 $(if $(TB_ARGS_$(1)),$(if $(filter +timeout=%,$(firstword $(TB_ARGS_$(1)))),,$(if $(WATCHDOG_$(1)),$(eval TB_ARGS_$(1) := +timeout=$(WATCHDOG_$(1)) $$(TB_ARGS_$(1))),$(warning watchdog: no cycle limit for $(1)))))
 endef
