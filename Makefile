@@ -225,8 +225,12 @@ $(SYN_GROUP_MODEL): $(call top_files,esn_mem) $(wildcard syn/*)
 
 timing-model-esn_group: $(SYN_GROUP_MODEL)
 
+# OpenSTA's netlist reader refuses parameter overrides on an instance, and the group's black box
+# instances keep theirs, so they are dropped before timing (the group model has no parameters)
 timing-esn_mem timing-esn_sensor: timing-%: $(SYN_GROUP_MODEL)
 	TMPDIR=/tmp $(call syn_flow,$*,model) SYNTH_BLACKBOXES=esn_group \
+	  $(SYN_RESULTS)/$*/model/1_2_yosys.v
+	perl -0pi -e 's/esn_group #\(\n(?:\s*\.\w+\([^)]*\),?\n)*\s*\) /esn_group /g' \
 	  $(SYN_RESULTS)/$*/model/1_2_yosys.v
 	TMPDIR=/tmp $(call syn_flow,$*,model) ESN_BLOCKS=esn_group ESN_BLOCK_DIR=$(SYN_MODELS) run \
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing

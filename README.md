@@ -69,18 +69,21 @@ Software uses `include/esn_regs.h`.
 
 The test command is
 
-    make lint elab test mutants-ci
+    make lint elab test mutants-ci formal
 
-`.ci/run` installs what is missing and runs it as three commands, `make lint
-elab`, `make test` and `make mutants-ci`, one after another, because side by side
-their Yosys elaborations, testbench builds and mutant builds need more memory
-than a 24 GB machine has. `make test` runs every unit
+`.ci/run` installs what is missing and runs it as four commands, `make lint
+elab`, `make test`, `make mutants-ci` and `make formal`, one after another,
+because side by side their Yosys elaborations, testbench builds and mutant
+builds need more memory than a 24 GB machine has. A failing goal does not stop
+the ones after it, but fails the run. `make test` runs every unit
 testbench (`make unit-<name>`), the reference model's own checks
 (`make model-check`, including the NumPy cross-checks of the layer and binner
 models), the `esn_mem` top-level list (`make test-top`) and the `esn_sensor`
 list (`make test-sensor`); `make test-top-long` and `make test-sensor-long`
 hold the longer runs. Simulation is Verilator 5.052 with assertions on and
-random initial flop and RAM contents. Lint is Verilator `-Wall` and slang, and
+random initial flop and RAM contents. Every top-level test has a cycle
+watchdog of four times the cycles of its clean run (`dv/tb/watchdog.mk`), so a
+hang fails within seconds. Lint is Verilator `-Wall` and slang, and
 `make elab` reads the design in Yosys and checks for latches, logic loops and
 bad drivers. Both check every top listed in `TOPS` in the Makefile. A top is
 the core's file list `rtl/esn_core.f` followed by its own `rtl/<top>.f`.
@@ -89,12 +92,15 @@ run side by side in `JOBS` slots, and each part prints its own summary line.
 
 Most of the time of `make test` goes into the two top-level testbench builds.
 Verilator's conversion of the full design is single-threaded, and nearly 90%
-of the C++ it writes (97 MB for `esn_mem`) is specialized per instance, so
-each of the 64 gap decoders gets its own copy. The evaluation code is compiled
+of the C++ it writes (139 MB for `esn_mem`) is specialized per instance, so
+each of the 64 gap decoders gets its own copy. `make tb-build` took 7 min 40 s
+and `make sensor-build` 8 min 39 s with `JOBS=2` on a loaded machine, each
+with a 2.1 GB peak. The evaluation code is compiled
 with `-O1` instead of Verilator's default `-Os`, which took about 20% off the
 compile time of one evaluation unit when both settings were compiled side by
 side (`make tb-build`, 117 s against 93 s of CPU time); simulation times did
-not change beyond the noise.
+not change beyond the noise. Hierarchical verilation, with one verilated SPU
+or group serving every instance, does not build today (see the known issues).
 
 `make mutants` runs the deliberate one-line faults of
 `dv/mutants/mutants.tsv` (97 rows, at least two in every unit of both tops),
@@ -105,12 +111,15 @@ the table and its results.
 
 `make test` ends with `make cover-report`, which sums the functional cover
 points that the bound cover modules of both tops print and fails when a
-required point has no hit. `make coverage` runs `make test` with Verilator's
-line and toggle coverage and prints a per-unit summary against 90% of lines.
-`make formal` runs the SymbiYosys proofs of `dv/formal/` at four streams and
-two contexts. `make pnr-<block>` lays out one block through the OpenROAD flow
-and prints its figures. None of these last three is part of the test command
-(see the known issues).
+required point has no hit. `make formal` runs the SymbiYosys proofs of
+`dv/formal/` at four streams and two contexts: fourteen tasks, each capped at
+ten minutes, `JOBS` at a time, all of which must end proved or reach their
+covers. `make coverage` builds every testbench with Verilator's line, branch
+and toggle coverage at its usual optimization, runs `make test` with it and
+prints a per-unit summary against 90% of lines and of branches.
+`make pnr-<block>` lays out one block through the OpenROAD flow and prints its
+figures. Neither of these two is part of the test command (see the known
+issues).
 
 ## Measured results
 
