@@ -978,7 +978,19 @@ with Yosys, in three ways, cheapest first:
 * The mutated module and the original are elaborated with their
   submodules, folded with ``opt -full`` and written out without source
   locations. Identical netlists are a proof, and the RAM models are not
-  mapped to flops for it.
+  mapped to flops for it. This is tried twice. First ``read_slang`` keeps
+  the hierarchy, every module is folded on its own and the design is
+  flattened after, so a constant or an unread signal that crosses a port
+  drops out when the flat netlist is cleaned. For a whole top this takes
+  about 16 minutes a side on a loaded machine, against more than 30 for
+  the second try, which elaborates the design flat as ``read_slang`` does
+  by default. The flat elaboration stays as the fallback because keeping
+  the hierarchy is experimental in ``read_slang``. The internal names are
+  numbered again (``rename -enumerate``) before the folding and before the
+  comparison. Yosys numbers them in the order their cells were made, and
+  some of its passes order the bits of a cell by name, so a fault that adds
+  a cell, such as an inverter, would otherwise change names and bit orders
+  far from it.
 * Otherwise both are flattened, ``equiv_make`` pairs every named net and
   flop by name, and ``equiv_simple`` must prove each pair equal from the
   paired nets and inputs that feed it, or ``equiv_status -assert`` fails
@@ -996,9 +1008,9 @@ The ``ci`` column marks the rows whose testbench passes on the unchanged
 design. ``make mutants-ci`` runs those rows and is part of the test command.
 The script takes a job slot from make for each row it runs beside its
 first, so the rows fill the slots that the rest of the command leaves free.
-The rows of the wiring tops (m89 to m94 on ``tb-top_smoke``, m107 and m108
-on ``sensor-smoke``) are outside CI, because each needs a build of a whole
-top-level testbench. They run one at a time with ``make mutants
+The rows of the wiring tops (m89 to m94 and m107 and m108) are outside CI,
+because each needs a build of a whole top-level testbench or a proof over a
+whole top. They run one or two at a time with ``make mutants
 MUTANTS=m89,... JOBS=1 ROW_JOBS=2``, where ``ROW_JOBS`` gives each row's
 build two compile jobs. The four rows that joined CI (m52, m73, m103 and
 m104) took 3 s, 1 s, 59 s and 75 s on their own.
@@ -1017,16 +1029,54 @@ drawn after it. The rows from m38 on were run with ``make mutants
 MUTANTS=...`` and ``JOBS=2`` on a shared machine that ran out of memory
 several times, so a row whose build was killed was run again.
 
-The rows of the wiring tops were started once, in that order, on a machine
-shared with six other jobs. m89 (``neuron_commit_ready`` inverted in
-``esn_group``) built and then ran ``top_smoke`` for the whole wall-clock
-limit without an end, which is no kill, so the row is not settled. m90
-(``mbuf_group_entry`` inverted at the group's input) built and had run
-``top_smoke`` for 15 minutes without an end when the run was stopped, and
-m91 to m94, m107 and m108 did not start. The testbench's cycle watchdog
-fires after 2,000,000 cycles, and m89 did not reach it within the 2,400 s
-limit on the loaded machine, so these rows need a shorter ``+timeout`` for
-the mutant run or a longer limit.
+Every top-level test runs under a cycle watchdog from
+``dv/tb/watchdog.mk``, at four times the cycles of its clean run rounded up
+to a thousand, so that a fault which hangs a chain fails the test by the
+testbench's own check long before the wall-clock limit of a row. The
+fragment puts ``+timeout`` ahead of each test's own plusargs, because the
+testbench takes the first one it is given. ``top_smoke`` ends after 1,618
+cycles and now stops at 7,000, and ``sensor_smoke`` ends after 31,239 and
+stops at 125,000. Before, both stopped only at the default of 2,000,000
+cycles, which m89 did not reach within the 2,400 s limit on a loaded
+machine, so the row ran out of time without a verdict.
+
+The figures come from two runs of the lists through the build slots, both
+stopped before the end so that the slot could go to other builds. They
+measured 55 of the 87 ``esn_mem`` tests (47 of the first list and 8 of the
+long list) and, of the ``esn_sensor`` tests, only ``sensor_smoke``.
+``perf_target`` counts as measured, because it runs to its end and fails
+only its throughput figure, as listed in ``TB_KNOWN_FAIL``. The long-list
+and sparsity tests that did not run carry ten times an estimate taken from
+the nearest measured run (for the perf layers, the README's ``CYCLES``).
+The other tests of the two CI lists keep the testbench default of
+2,000,000 cycles until they are measured, and the fragment lists them in
+groups of their own.
+
+m91 inverts the class-done input of the sequencer inside ``esn_core``.
+``esn_mem`` ties that input low and builds the sequencer without its class
+state, so only ``esn_sensor`` can show the fault, and the row's test is
+now ``sensor-smoke``, whose chain ends in a class layer. m93 and m94 change
+the constants that ``esn_mem`` ties to the binner inputs of the register
+block. Without the binner, ``esn_regs`` reads neither input, so no test of
+``esn_mem`` can see them. Both are marked equivalent and were proved by
+identical netlists with the hierarchy kept (1,173 s and 1,115 s for the
+row, before the early renumbering was added to the script). m108 inverts
+``m_axi_bid_i`` on its way into the core, and the DMA reads no ID bit of a
+write response. It is marked equivalent too, but its netlists with the
+hierarchy kept differed in four comparisons, each the same logic with the
+bits of its operand in another order, because a pass ordered them by the
+shifted names. The run with the names numbered before the folding as well
+had not finished, so the row is not settled.
+
+m89 and m90 were built once with the watchdog in place, but in both builds
+Verilator was stopped by a signal from outside the run after about 100 s,
+which the script reports as an error that says nothing of the row. m91 was
+stopped during its build because it could not finish in the time left, and
+m92 and m107 did not start. Each of these rows builds a whole top-level testbench, and the two
+build slots of the shared machine were mostly taken by other builds. With
+the watchdogs a row that hangs ends within minutes of its build, so the
+five rows fit in one ``make mutants MUTANTS=m89,m90,m91,m92,m107 JOBS=1
+ROW_JOBS=2``.
 
 ==========================  =====  ==========================================
 Result                      Rows   Notes
@@ -1034,11 +1084,14 @@ Result                      Rows   Notes
 Killed by its test          80     m08 after the broadcast check of
                                    ``tb_fetch``; m83, m96, m99 and m104
                                    after the checks below
-Proved equivalent           7      m23, m26, m52, m61, m73, m84 and m102
+Proved equivalent           9      m23, m26, m52, m61, m73, m84, m93, m94
+                                   and m102
 Waived                      2      m18 and m30, each with its reason in the
                                    table
-Not settled                 8      m89 to m94 on ``tb-top_smoke``, m107
-                                   and m108 on ``sensor-smoke``
+Not settled                 6      m89 and m90 (builds stopped from
+                                   outside) and m92 on ``tb-top_smoke``,
+                                   m91 and m107 on ``sensor-smoke``; m108
+                                   not proved
 ==========================  =====  ==========================================
 
 Four new checks were added to kill survivors. ``tb_binner`` now reads the
