@@ -982,7 +982,7 @@ with Yosys, in three ways, cheapest first:
   the hierarchy, every module is folded on its own and the design is
   flattened after, so a constant or an unread signal that crosses a port
   drops out when the flat netlist is cleaned. For a whole top this takes
-  about 16 minutes a side on a loaded machine, against more than 30 for
+  10 to 16 minutes a side on a loaded machine, against more than 30 for
   the second try, which elaborates the design flat as ``read_slang`` does
   by default. The flat elaboration stays as the fallback because keeping
   the hierarchy is experimental in ``read_slang``. The internal names are
