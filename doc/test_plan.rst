@@ -1066,10 +1066,10 @@ write response. It is marked equivalent too, but its netlists with the
 hierarchy kept differed in four comparisons, each the same logic with the
 bits of its operand in another order, because a pass ordered them by the
 shifted names. With the names numbered before the folding as well, the
-two netlists hold the same cells with the same connections up to the
-internal names, but the names still came out in another order, so the
-text comparison fails and the row is not settled. The flat fallback was
-stopped unfinished.
+two netlists hold the same cells, counted with their internal names
+blanked out, but the names still came out in another order, so the text
+comparison fails and the row is not settled. The flat fallback was stopped
+unfinished.
 
 m89 and m90 were built once with the watchdog in place, but in both builds
 Verilator was stopped by a signal from outside the run after about 100 s,
