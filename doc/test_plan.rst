@@ -1069,7 +1069,10 @@ shifted names. With the names numbered before the folding as well, the
 two netlists hold the same cells, counted with their internal names
 blanked out, but the names still came out in another order, so the text
 comparison fails and the row is not settled. The flat fallback was stopped
-unfinished.
+unfinished. Renamed outside the script, by an order that each name takes
+from the cells and named nets around it, the two texts were identical, so
+a canonical renaming of that kind in the comparison should settle m108.
+That step is not in ``mutants.py`` yet.
 
 m89 and m90 were built once with the watchdog in place, but in both builds
 Verilator was stopped by a signal from outside the run after about 100 s,
