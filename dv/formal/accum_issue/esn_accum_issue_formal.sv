@@ -340,6 +340,10 @@ module esn_accum_issue_formal
       assert (u_issue.weight_free_q < 2'(WeightSets));
       assert (u_issue.weight_write_q == ring_add(u_issue.weight_issue_q, enable_count_q));
       assert (u_issue.weight_issue_q == ring_add(u_issue.weight_free_q, closed_q));
+      // The flopped columns of the issuing set, as the accumulator checker asserts
+      if (u_issue.weight_pending_q != '0) begin
+        assert (u_issue.head_col_valid_q == u_issue.weight_set_q[u_issue.weight_issue_q].col_valid);
+      end
       for (int k = 0; k < WeightSets; k++) begin
         if (2'(k) < enable_count_q) begin
           assert (enable_q[k] == u_issue.weight_set_q[ring_add(u_issue.weight_issue_q, 2'(k))]
