@@ -48,6 +48,8 @@ WATCHDOG_top_pruned_blocks := 38000
 WATCHDOG_top_err_streamed_decerr := 138000
 WATCHDOG_top_abort_streamed_write := 73000
 WATCHDOG_top_review_r2 := 49000
+WATCHDOG_top_abort_desc_held := 6000
+WATCHDOG_top_err_desc_read := 21000
 
 # esn_mem list, not run: the testbench default
 WATCHDOG_top_review_r3 := 2000000
@@ -99,6 +101,7 @@ WATCHDOG_perf_sparsity_99 := 210000
 
 # esn_sensor list
 WATCHDOG_sensor_smoke := 125000
+WATCHDOG_sensor_reset_class := 87000
 
 # esn_sensor list, not run: the testbench default
 WATCHDOG_sensor_rates := 2000000
