@@ -613,6 +613,11 @@ forwarded sum. The weight set of a pair is read by the adder trees two cycles
 after its last bundle was issued, and only then is it released to the issue
 stage.
 
+The valid columns of the set that bundles issue from are kept in their own
+flops (``head_col_valid_q``), loaded with the next set's columns in the cycle
+the pair end leaves. The greedy choice then starts at a flop instead of behind
+the weight-set select, which was the group's worst accumulator path.
+
 At ``pair_end`` the accumulator moves to the next weight set. When a pair
 with ``ctx_end`` has left the pipeline and every write of that context has
 landed, it pulses ``done`` with the context slot.
@@ -647,11 +652,20 @@ Neuron unit and encoder
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The neuron unit keeps membranes by ordinal in a 256 x 16 x 16-bit RAM and
-applies the update of ``interface.rst``. The multiply has its own stage, so a
+applies the update of the interface specification. The multiply has its own stage, so a
 row whose ordinal is still between read and write in the pipeline is held.
 At the tile's first timestep the old membrane is taken as zero without a
 read. At the last timestep it writes the final membranes when asked, and it
 counts spikes per lane for the class counts, written at the end of the pass.
+
+The fire stage's write enables come from flops of their own, loaded from
+stage 2: the lane enables of the membrane store, and one copy of the final
+membrane push per RAM slice of the writer's entry queue, plus one for its
+pointers and one for the count. A single valid flop drove about 300 write
+enables before, and nothing buffers that net before placement. The copies are
+marked keep so that synthesis does not merge them. The group's membrane base
+is also taken into a flop before it is added to the group offset, so the
+address needs one more idle cycle after a layer's settings change.
 
 Final membranes leave through ``esn_membrane_writer``. Each fired row of
 the last timestep is queued with its address in a 32-entry RAM, and a row is

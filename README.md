@@ -125,7 +125,7 @@ issues).
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 34.2% (20,626 cycles) | `make test-top`, test `perf_target` |
+| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 34.2% (20,624 cycles) | `make test-top`, test `perf_target` |
 | Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.871 | `make test-top`, test `perf_skew` |
 | Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
 
@@ -141,34 +141,38 @@ exactly one class; the fractions below are over all eight SPUs, as printed by
 
 | Cycles of an SPU | `perf_target` | `perf_skew` |
 |---|---|---|
-| Launching events | 0.659 | 0.359 |
-| Launch held by the mask filter or the accumulator | 0.097 | 0.509 |
+| Launching events | 0.658 | 0.359 |
+| Launch held by the mask filter or the accumulator | 0.098 | 0.509 |
 | Decoders starved on S-Buffer reads within a pair | 0.011 | 0.002 |
-| Pair change | 0.040 | 0.001 |
-| Waiting for weight blocks | 0.015 | 0.000 |
+| Pair change | 0.037 | 0.001 |
+| Waiting for weight blocks | 0.016 | 0.000 |
 | Item hand-over | 0.001 | 0.000 |
 | Waiting for the masks of the item's tile | 0.010 | 0.007 |
-| No window item ready | 0.167 | 0.122 |
+| No window item ready | 0.168 | 0.122 |
 | Waiting for a context slot or a commit | 0.000 | 0.000 |
-| Job length in cycles | 20,512 | 28,288 |
+| Job length in cycles | 20,510 | 28,287 |
 | Cycles from START to the first add | 1,222 | 1,312 |
-| Cycles from the last add to done | 2,344 | 2,307 |
-| Bundles, events and columns per bundle | 125,259, 2.75, 3.60 | 196,835, 1.91, 3.98 |
+| Cycles from the last add to done | 2,340 | 2,306 |
+| Bundles, events and columns per bundle | 125,260, 2.75, 3.60 | 196,835, 1.91, 3.98 |
 | Bundles carrying part of a split event | 0.189 | 0.685 |
 
 The same layer over spike sparsity, from `make test-sparsity`, for
-information (0.5 of the output lanes retained in every case), on the present
-design:
+information (0.5 of the output lanes retained in every case), measured on the
+fetch unit with its row walker keeping a whole item's row table entries, before
+the timing changes of the neuron unit and the accumulator were merged. SPU
+utilization was recorded at 95% and 99% only.
 
-| Spike sparsity | ADDS / (512 x CYCLES) | SPU utilization | Events per cycle per SPU | Cycles |
-|---|---|---|---|---|
-| 50% | 0.473 | 0.951 | 0.946 | 74,546 |
-| 90% | 0.343 | 0.823 | 1.963 | 20,613 |
-| 95% | 0.174 | 0.697 | 1.171 | 20,504 |
-| 99% | 0.034 | 0.587 | 0.265 | 20,452 |
+| Spike sparsity | ADDS / (512 x CYCLES) | SPU utilization | Cycles |
+|---|---|---|---|
+| 50% | 0.473 | not recorded | 74,546 |
+| 90% | 0.343 | not recorded | 20,607 |
+| 95% | 0.174 | 0.637 | 20,482 |
+| 99% | 0.035 | 0.488 | 20,417 |
 
-At 95% and 99% sparsity the pair change takes 17% and 42% of SPU cycles, and
-at 50% the launch is held by the accumulator in 63% of them.
+At 95% and 99% sparsity the pair change takes 13% and 32% of SPU cycles
+(17% and 42% before the row walker kept the table entries), and at 50% the
+launch is held by the accumulator in 63% of them. The pair change's cost cycle
+by cycle is in `doc/microarchitecture.rst`.
 
 `make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
 OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
@@ -189,16 +193,37 @@ and with no wires. `make pnr-<block>` takes one block from floorplan to the
 final stage and prints its area, utilization, cells, macros, setup and hold
 slack at both corners and routing violations (`syn/pnr_report.py`).
 
+`make timing-esn_mem` and `make timing-esn_sensor` time a whole top. The group
+is synthesized and timed on its own (`make timing-model-esn_group`), and its
+timing run writes an extracted timing model of the group per corner
+(`write_timing_model`) and an abstract LEF (`syn/block_lef.py`). The top is
+then synthesized with `esn_group` as a black box and timed flat with the
+group's models in place of the four instances, so every path between the
+core's units and the groups is timed through the groups' boundary arcs. The
+group's own report and the top's report together cover the whole design.
+
 | Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
 |---|---|---|---|---|
-| `esn_spu` | 387,862 | 140 | +234 ps | `make synth-esn_spu` |
-| `esn_neuron` | 42,513 | 8 | +153 ps | `make synth-esn_neuron` |
+| `esn_spu` | 387,862 | 140 | +234 ps | `make synth-esn_spu`, before the fetch walker kept its row table |
+| `esn_neuron` | 32,530 | 16 | +47 ps (hold -80 ps at BC) | `make synth-esn_neuron` |
+| `esn_accum` | 153,560 | 128 | +70 ps (hold -33 ps at BC) | `make synth-esn_accum` |
 | `esn_commit` | 25,200 | 4 | +822 ps (hold -80 ps at BC) | `make synth-esn_commit` |
 | `esn_gap_encoder` | 69,989 | 0 | +1 ps | `make synth-esn_gap_encoder` |
 | `esn_binner` | 50,950 | 8 | +147 ps | `make synth-esn_binner` |
-| `esn_group` | 788,747 | 331 | -1,729 ps (hold -80 ps at BC) | `syn/timing.tcl` run by hand on the group module of the `make synth-esn_mem` netlist |
-| `esn_mem` | 3,373,350 | 1,384 | not timed (the timing step needs more than 16 GB) | `make synth-esn_mem` |
-| `esn_sensor` | 3,421,264 | 1,392 | not timed | `make synth-esn_sensor` (synthesis and assembly only) |
+| `esn_group` | 808,410 | 332 | -55 ps, TNS -11,632 ps over 1,040 endpoints (hold -80 ps at BC) | `make timing-model-esn_group` |
+| `esn_mem` | 3,454,004 | 1,388 | -5,129 ps, TNS -1,876,072 ps over 687 endpoints (hold -52 ps at BC) | `make timing-esn_mem` (the group by its model) |
+| `esn_sensor` | 3,421,264 | 1,392 | not timed | `make synth-esn_sensor` (synthesis and assembly only), on an older design |
+
+The group's failing endpoints are all inside the gap decoders, from the
+output count to the output FIFO entries (`out_count_q` to `out_q`), which
+passed in the `esn_spu` run on its own. The failing paths of the top run
+between the core's units: from the weight fetcher's `wfetch_spu_write_valid_o`
+through the group's boundary arcs back into the weight fetcher's `filling_q`
+(-5,129 ps, 320 endpoints) and into the group (-3,783 ps, 8 endpoints), from
+the sequencer's state to the M-Buffer's ring counters and RAM (-1,506 ps, 321
+endpoints), from the sequencer's layer settings to the S-Buffer loader (-71
+ps, 37 endpoints), and from the APB address to `layers_done_q` (-13 ps). None
+of these has been fixed yet.
 
 The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
 its 585 failing endpoints were in the fetch unit. The row dispatcher picked
@@ -218,18 +243,22 @@ the fire stage is the worst path left.
 
 | Item | Reason |
 |---|---|
-| Target-layer throughput is 34.2% of peak against 35% | The figure is from `make test-top` (test `perf_target`, 20,626 cycles); the requirement needs about 20,050 cycles. `perf_target` fails and is listed in `TB_KNOWN_FAIL`. Two rounds of changes were measured. The first (bundles that split events and pass over held sub-banks, the first window's directory and weights read right after the descriptor checks, final membranes queued and written in runs of up to 64 beats) took the figure from 31.9% to 34.2%. The second cut the layer's last tile short (the greedy last tile split into its first three quarters and a tile of the rest) so that less is left to write after the last add. On that build `make tb-perf_target` gave 0.309 (22,727 cycles): the drain fell from 2,344 to 653 cycles, but pair changes rose from 4.0% to 7.5% and cycles with no window item from 16.7% to 20.7% of SPU cycles, because every tile pays its pair changes and window loads for every context whatever its height. The split was therefore not merged, and the tiles stay greedy. Holding weight grants for a cycle after a control grant and accepting the next write request in the last beat moved the first add from 1,222 to 1,206 cycles and the drain from 653 to 633 on that build, too little to matter, and were not merged. The start is bound by the first tile's masks, whose 128 beats take from cycle 578 to 1,230; the mask loader's request pacing holds them, which was not investigated. The drain is bound by the 2,048 membrane beats of the last tile, because no output row is final before the last timestep's last pair. |
-| Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,141 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list, on the merged design). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level only the row pointer case of `top_next_read_err` goes through the held path, and no top-level test fails the current layer while a next-layer error is held (`unit-seq` does both). |
-| The long lists were not run on the merged design | `make test-top-long` passed all 19 tests in 23 minutes with `JOBS=2` on a loaded machine, on the design before the binner, sequencer, synthesis and formal changes were merged. `make test-sensor-long` was not run. |
+| Target-layer throughput is 34.2% of peak against 35% | `perf_target` reaches 0.342 of the 512-add peak (20,624 cycles, `make test-top`); 35% needs at most 20,044 cycles at its 3,591,998 adds. It fails and is listed in `TB_KNOWN_FAIL`. Four rounds of changes were measured. The first two are described in the test plan (bundles that split events, early directory and weight reads and membrane runs took it from 31.9% to 34.2%; a short last tile made it slower and was not merged). The third kept a whole item's row table entries in the fetch unit's row walker: pair changes fell from 4.0% to 3.7% of SPU cycles on the target layer (from 17% to 13% at 95% and from 42% to 32% at 99% sparsity) but the layer gained only two cycles, because almost all of its pair-change cycles fall in the layer start, where each pair waits for its weight block. The fourth held weight reads while a mask request is offered, took a chained layer's cut tile ahead of its first-pass weights and let the DMA take the next write request during the current one's data: on a branch, the first add moved from 1,222 to 1,206 cycles and the drain from 2,344 to 2,273, for 0.343 (20,440 cycles, `perf_target`'s arguments on a testbench built from that branch). It has not run the full lists and is not merged. A trace of the layer bounds what the start and the drain can give: the first tile has 256 mask beats, handed to each group at one entry per cycle, so the first add cannot come much before cycle 1,140, and the drain carries 2,191 beats (the last tile's membranes and the last context's packets and directories) plus about 64 cycles of request and response latency. With the 16,945 cycles of compute that gives about 20,345 cycles, or 0.345. Reaching 35% needs a change to the compute part or to the rule that an SPU starts only with all of its tile's mask entries. |
+| Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,141 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level only the row pointer case of `top_next_read_err` goes through the held path, and no top-level test fails the current layer while a next-layer error is held (`unit-seq` does both). |
+| The long lists were not run on the merged design | `make test-top-long` last passed all 19 tests on the design before the binner, sequencer, synthesis and formal changes of two rounds ago were merged. `make test-sensor-long` was not run. |
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
 | Mutant equivalence is proved with Yosys's passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` tries three cheaper proofs instead: a harness in `dv/mutants/proofs/<row>.sv` that assumes the callers' contract and must prove on both the original and the mutated sources, identical netlists after constant folding, and `equiv_make`, `equiv_simple` and `equiv_status -assert` with the flops as cut points. A fault that only an unreachable state shows cannot be proved by the last of these. |
-| Eight top-level mutants are not settled | m89 ran past the 2,400 s wall-clock limit (no kill: the testbench's default watchdog of 2,000,000 cycles is longer than the limit), m90 was stopped while it ran, and m91 to m94, m107 and m108 have not run. Each needs a top-level testbench build. m52 is proved equivalent (identical netlists) and m73 under the decoders' keep rule, which the SPU checker's `im2col_keeps_every_event` now asserts in every simulation; m103 and m104 are killed by `tb_binner`. All four are in `mutants-ci`. |
-| Some testbench checks are weaker than they look | The top-level read check fails a read outside every structure the scenario allocated and checks descriptor reads too, but it accepts any beat inside an allowed structure. The `esn_sensor` testbench has no read check. Around a chain's end the abort tests accept either outcome within four cycles. Reset values other than `ID` come from the interface's table, since the header holds none. `tb_fetch` fails its floor "an item ended with private reads owed while the ring was full" on seeds 2, 3, 9 and 10 (nothing mismatches; the case is likely but not certain). |
-| `make formal` proves seven of its nine tasks | The mask filter, commit order (invariant 2), accumulator sums and gating (invariant 3) proofs and the three cover tasks pass. `launch_item` and `launch_handshake` (invariant 1a) did not finish in 600 s, with no counterexample within five steps of reset. `accum_lanes_sums` was proved at depth 3 in 897 s in a run of its own, and its limit is now 1,800 s; the whole target has not been run since. The last full run took 22 minutes with `JOBS=2` on a loaded machine, so the target is not in CI. The accumulator's issue stage is in no proof. |
-| `make coverage` has not completed | Both coverage builds now fit in memory (one at a time, C++ at `-O0`, about 40 minutes each on a loaded machine), but the tests run too slowly at `-O0` for a full run. A partial run (5 of the `esn_mem` tests, no `esn_sensor` test, 6 of 18 unit testbenches) left 20 units below 90% of lines; `doc/test_plan.rst` lists them with their lines, and only four groups of those lines are explained. Coverage is not in CI. |
-| Three required cover points have no hit | `abort.DescReq` and `error.Aborted.DescReq`: the descriptor read is accepted in the cycle after `START` when the memory is ready, and an `ABORT` written over APB lands three cycles after `START` at the earliest, so a test would have to hold the read address in the test memory, which none does. `reset.Class`: no test resets `esn_sensor` during the class read-back. All three are marked known in `dv/cover/cover_points.tsv`. |
-| No top is timed | `make synth-esn_mem` now finishes: Yosys ran 1 h 15 min with a 1.76 GB peak and gave 3,373,350 cells and 1,384 RAM macros. Loading the netlist into OpenROAD took 8.2 GB, and the timing step passed 16 GB in the resizer and was stopped, as was a run without driver sizing at 12 GB. `make synth-esn_sensor` was run as far as its netlist (3,421,264 cells, 1,392 macros). One group module of the `esn_mem` netlist, timed by hand with `syn/timing.tcl`, fails by 1,729 ps at WC (TNS -300,495 ps over 515 endpoints) with hold at -80 ps at BC. 317 of those endpoints are behind one inverter in `esn_neuron` that drives 299 loads from `stage_valid_q[3]` (the membrane writer's entry RAM write enables and run counters) and want their own or duplicated flops, and 198 are in the accumulator at -35 ps (the weight-set select before the lane RAM read mux). No path between the units of the group fails. Paths between the core's units have not been timed. |
-| `make pnr-esn_commit` has not finished | The second layout of `esn_commit` reached detailed routing. After global routing the worst setup slack was +106.6 ps at WC, and the repair there brought hold at BC from -90.6 ps to +0.007 ps with hold buffers on the ports that feed flops (the 20 ps minimum input delay counts from the ideal clock edge, the flops see 250 to 340 ps of insertion delay). Detailed routing was killed by the kernel's out-of-memory handler at about 8 GB, 20% of the way through, while other builds ran. Layouts of `esn_group` (0.79 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
-| `make lint elab test` is above its aim of 10 minutes | On a clean clone with an empty HOME, `make lint elab` and `make test` together took about 20 minutes and the whole `.ci/run` 34 min 36 s (with the four sparsity runs beside its last part). Most of `make test` goes into the two top-level testbench builds. |
-| Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.034 of the peak (`make tb-perf_sparsity_99`, 20,452 cycles). Pair changes take 42% of SPU cycles and 39% pass with no window item ready, and SPU utilization there is 0.587, against 0.610 before the item hand-over overlap. |
+| Five top-level mutants are not settled | Every top-level test now has a cycle watchdog, so a hang is a kill. m93 and m94 (`esn_mem` ties the binner's inputs to `esn_regs`, which never reads them without the binner) are proved equivalent by `make mutants` (identical netlists). m108 (an inverted write response ID in `esn_sensor`) gives netlists with the same cells whose internal names come out in another order, so the text comparison of `make mutants` fails, and it is not settled. m89, m90, m91 (now run against `sensor-smoke`, because only `esn_sensor` can show it), m92 and m107 have not had a complete run. None of the eight is in `mutants-ci`. |
+| `tb_binner` fails on seed 9 | The class read-back checker's `read_req_held` fires: a one-beat count read request is waiting for ready when the read error of the earlier request arrives, and `esn_binner_class` drops the waiting request in the next cycle without a flush. The other 179 of 180 unit runs over seeds 1 to 10 pass. Not yet decided whether the RTL or the checker is wrong. |
+| Some testbench checks are weaker than they look | The structure read check of both tops requires every descriptor, row pointer table, mask stream and present weight block of each layer that `LAYERS_DONE` counts to be read in full, and fails any beat past a structure's end. It leaves open how often a structure is read, the reserved descriptor beats, absent weight columns, the layer that stopped and the masks behind a broken table, and the input regions are checked only against their allocated areas. Around a chain's end the abort tests accept either outcome within four cycles. Reset values other than `ID` come from the interface's table, since the header holds none. A DMA error that meets the sequencer's report cycle is tested in `unit-seq` and asserted by the sequencer checker in every simulation, but no top-level test lands one there. |
+| Two required cover points have no hit | `abort.DescReq` and `error.Aborted.DescReq`: the sequencer leaves `DescReq` as soon as it hands the descriptor request to the DMA, which a held `ARREADY` does not delay (`top_abort_desc_held` lands all of its 17 ABORTs in `DescData`), and an `ABORT` written over APB lands three cycles after `START` at the earliest. Both are marked known in `dv/cover/cover_points.tsv`. |
+| `make coverage` has not run in full | The rule builds every testbench with line, branch and toggle coverage at its usual optimization and runs `make test` with it, but the instrumented top-level builds have never been built, so their time and memory are unknown. On the unit testbenches alone (18 of 18 passed with coverage), five units are below 90%: `esn_fifo_ram` (82.5% of branches), `esn_dma` (83.3% of branches), `esn_fetch` (87.5% of branches), `esn_commit` (87.5% of lines) and `esn_gap_row_encoder` (86.8% of lines), and `esn_sync_reset`, `esn_group`, `esn_core` and both tops are reached only from the top-level tests. The waiver file is empty. Instrumentation made the unit simulations 1.66 times slower. Coverage is not in CI. |
+| What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 286 s with `JOBS=3` on a loaded machine). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
+| Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
+| The whole design fails timing at 533 MHz | `make timing-esn_mem` gives -5,129 ps at WC over 687 endpoints, all on paths between the core's units: the weight fetcher's write valid through the groups' boundary arcs back into the weight fetcher, the sequencer's state into the M-Buffer's ring counters, and the sequencer's layer settings into the S-Buffer loader. The group alone (`make timing-model-esn_group`) fails by 55 ps in the gap decoders. The earlier failures of the group are fixed: the neuron unit's fire-stage write enables come from copies of their flop, one per membrane writer RAM slice (kept apart in synthesis), and the accumulator's issue stage takes the valid columns of its weight set from flops. `make timing-esn_sensor` has not run. Hold at BC is for information only, since the clock is ideal until the layout. |
+| The fetch walker's kept row table is untimed | Keeping a whole item's row table entries adds an 8-to-1 select ahead of the walker's entry select on its read address path. `make synth-esn_spu` has not run since. |
+| `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
+| `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, on a machine shared with other builds, `.ci/run` took 44 min 9 s: `make lint elab` 403 s, `make test` 1,136 s, `make mutants-ci` 1,057 s and `make formal` 52 s. In that run `accum_issue_columns` ended undecided, because the accumulator's new flopped columns had no invariant in its harness. The harness now asserts the one that the accumulator checker asserts in simulation, and `make formal` then proved all fourteen tasks in 49 s with `JOBS=8`; the whole `.ci/run` was not repeated. |
+| Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.035 of the peak (20,417 cycles) and at 95% 0.174 (20,482 cycles), from `make test-sparsity` on the row walker change before the timing changes were merged. Pair changes take 32% of SPU cycles at 99% and the S-Buffer read port bounds them (about 21 read cycles per pair). SPU utilization fell from 0.697 to 0.637 at 95% and from 0.587 to 0.488 at 99%, because the same work now takes fewer busy cycles and the SPUs wait for window items instead. |
 | The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
+| Writes of the binner's settings take effect at the next scan only | Each scan takes its own copy of `BIN_SHAPE`, the set bases and `BIN_T_STRIDE` when it starts, so that a write after a disable cannot move a scan still under way past its region. Software has no status bit that shows when that scan has ended. |
