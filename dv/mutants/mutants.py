@@ -71,6 +71,10 @@ WIRE_PORT = re.compile(r"^(\.[a-z]\w*_i\s*\()([\w\[\]\.:]+)(\),?)$")
 WIRE_SKIP = re.compile(r"\b(clk_i|rst_ni)\b")
 NONBLOCKING = re.compile(r"^[\w\[\]\.:+\-*' ]+?\s<=\s")
 IF_HEAD = re.compile(r"^(end else if|if) \(")
+RTLIL_TOKEN = re.compile(r'"(?:\\.|[^"\\])*"|\S+')
+# Attributes that only name things for people
+DROPPED_ATTRIBUTES = {"\\hdlname", "\\src"}
+ENUMERATED_NAME = re.compile(r"(^\\|\.)_\d+_$")
 
 
 def rtl_sources():
@@ -324,11 +328,141 @@ def yosys(script, work, name, limit):
                    work / f"{name}.out", limit)
 
 
+def internal_name(token):
+    # Private names, the $early names and the _N_ names of `rename -enumerate`, and the private
+    # names of submodules that flatten made public
+    return token[:1] in ("$", "\\") and ("$" in token or bool(ENUMERATED_NAME.search(token)))
+
+
+def canonical_netlist(text):
+    """Rename every internal name of an RTLIL netlist by the structure around it and sort."""
+    modules = []
+    module = None
+    statement = None
+    attributes = []
+    for line in text.split("\n"):
+        tokens = RTLIL_TOKEN.findall(line)
+        if not tokens or tokens[0] in ("#", "autoidx") or tokens[0].startswith("#"):
+            continue
+        head = tokens[0]
+        if module is None:
+            if head == "module":
+                module = {"head": attributes + [tokens], "statements": []}
+                attributes = []
+            elif head == "attribute":
+                attributes.append(tokens)
+            else:
+                raise ValueError("unexpected RTLIL line: " + line)
+            continue
+        if statement is not None and statement[0] == "cell":
+            if head == "end":
+                statement[1][1:] = sorted(statement[1][1:])
+                module["statements"].append(statement[1])
+                statement = None
+            elif head in ("parameter", "connect"):
+                statement[1].append(tokens)
+            else:
+                raise ValueError("unexpected RTLIL line in a cell: " + line)
+            continue
+        if head == "attribute":
+            if tokens[1] not in DROPPED_ATTRIBUTES:
+                attributes.append(tokens)
+        elif head in ("wire", "memory", "connect"):
+            module["statements"].append([tokens] + sorted(attributes))
+            attributes = []
+        elif head == "cell":
+            statement = ("cell", [tokens] + sorted(attributes))
+            attributes = []
+        elif head == "end":
+            modules.append(module)
+            module = None
+        else:
+            raise ValueError("unexpected RTLIL line: " + line)
+    if module is not None or statement is not None:
+        raise ValueError("truncated RTLIL netlist")
+    return "\n".join(canonical_module(module) for module in modules) + "\n"
+
+
+def canonical_module(module):
+    # Each statement becomes a template with its internal names cut out, in order
+    templates = []
+    references = []
+    for lines in module["statements"]:
+        cut = []
+        names = []
+        for number, tokens in enumerate(lines):
+            kept = []
+            for position, token in enumerate(tokens):
+                skip = number == 0 and tokens[0] == "cell" and position == 1
+                content = token[1:-1].replace("\\\\", "\\") if token.startswith('"') else token
+                if not skip and internal_name(content):
+                    kept.append('"\0"' if token.startswith('"') else "\0")
+                    names.append(content)
+                else:
+                    kept.append(token)
+            cut.append(" ".join(kept))
+        templates.append("\n".join(cut))
+        references.append(names)
+
+    # Refine the colours of names and statements until no class splits any more
+    template_rank = {template: rank for rank, template in enumerate(sorted(set(templates)))}
+    statement_template = [template_rank[template] for template in templates]
+    names = sorted({name for names in references for name in names})
+    index = {name: number for number, name in enumerate(names)}
+    uses = [[] for _ in names]
+    refs = []
+    for number, names_used in enumerate(references):
+        ids = [index[name] for name in names_used]
+        refs.append(ids)
+        for position, name in enumerate(ids):
+            uses[name].append((number, position))
+    colour = [0] * len(names)
+
+    def rank(signatures):
+        order = {signature: number for number, signature in enumerate(sorted(set(signatures)))}
+        return [order[signature] for signature in signatures]
+
+    def refine(colour):
+        classes = len(set(colour))
+        while True:
+            statement_colour = rank([(statement_template[number], tuple(colour[name] for name in ids))
+                                     for number, ids in enumerate(refs)])
+            colour = rank([(colour[name], tuple(sorted((statement_colour[number], position)
+                                                       for number, position in uses[name])))
+                           for name in range(len(names))])
+            if len(set(colour)) == classes:
+                return colour
+            classes = len(set(colour))
+
+    # A tie left after refinement is broken by singling out one member and refining again. Any
+    # choice gives a renaming that is one to one, so identical results remain a proof, and
+    # for truly interchangeable names every choice gives the same result.
+    colour = refine(colour)
+    while len(set(colour)) < len(colour):
+        members = {}
+        for name, value in enumerate(colour):
+            members.setdefault(value, []).append(name)
+        tied = min(value for value, group in members.items() if len(group) > 1)
+        chosen = members[tied][0]
+        colour = refine(rank([(value, name == chosen) for name, value in enumerate(colour)]))
+
+    renamed = {name: f"$c{colour[number]}" for number, name in enumerate(names)}
+    texts = []
+    for template, names_used in zip(templates, references):
+        pieces = template.split("\0")
+        text = pieces[0]
+        for name, piece in zip(names_used, pieces[1:]):
+            text += renamed[name] + piece
+        texts.append(text)
+    head = "\n".join(" ".join(tokens) for tokens in module["head"])
+    return head + "\n" + "\n".join(sorted(texts)) + "\nend"
+
+
 def same_netlists(top, source, work, limit, keep_hierarchy):
     # Internal names are numbered in the order their cells were made, so a fault that adds or
     # removes a cell shifts every later name, and some passes order bits by name. They are
-    # numbered again before the folding and after the clean-up to keep such a fault from
-    # failing the comparison.
+    # numbered again before the folding, and the texts are compared after a canonical renaming
+    # that does not depend on that order.
     texts = []
     for name, root in (("gold", ROOT), ("gate", source)):
         tag = ("kept_" if keep_hierarchy else "") + name
@@ -346,7 +480,14 @@ def same_netlists(top, source, work, limit, keep_hierarchy):
         if status != 0:
             return "failed"
         texts.append((work / f"{tag}.il").read_text())
-    return "same" if texts[0] == texts[1] else "different"
+    if texts[0] == texts[1]:
+        return "same"
+    try:
+        same = canonical_netlist(texts[0]) == canonical_netlist(texts[1])
+    except ValueError as error:
+        print(f"mutants: {work.name}: {error}", flush=True)
+        return "different"
+    return "same" if same else "different"
 
 
 def prove(row, source, work, limit):
