@@ -1163,7 +1163,8 @@ copy by its old text (in its file, or in the one RTL file it has moved to),
 replaces it and runs the test there. A row is killed only when the testbench
 fails it by its own means: a mismatch against its reference, a checker
 assertion or its cycle watchdog. A build error, a simulator error and the
-wall-clock limit of 2,400 s per row are not kills. A build or proof that is
+wall-clock limit of 2,400 s (on a row's test, and on each Yosys run of its
+proof) are not kills. A build or proof that is
 killed from outside (the compiler or Yosys stopped by a signal, for example
 for want of memory) is reported as an error and says nothing of the row.
 
@@ -1177,20 +1178,35 @@ with Yosys, in three ways, cheapest first:
   ones.
 * The mutated module and the original are elaborated with their
   submodules, folded with ``opt -full`` and written out without source
-  locations. Identical netlists are a proof, and the RAM models are not
-  mapped to flops for it. This is tried twice. First ``read_slang`` keeps
-  the hierarchy, every module is folded on its own and the design is
-  flattened after, so a constant or an unread signal that crosses a port
-  drops out when the flat netlist is cleaned. For a whole top this takes
-  10 to 16 minutes a side on a loaded machine, against more than 30 for
-  the second try, which elaborates the design flat as ``read_slang`` does
-  by default. The flat elaboration stays as the fallback because keeping
-  the hierarchy is experimental in ``read_slang``. The internal names are
-  numbered again (``rename -enumerate``) before the folding and before the
-  comparison. Yosys numbers them in the order their cells were made, and
+  locations. The same netlist up to internal names is a proof, and the RAM
+  models are not mapped to flops for it. This is tried twice. First
+  ``read_slang`` keeps the hierarchy, every module is folded on its own and
+  the design is flattened after, so a constant or an unread signal that
+  crosses a port drops out when the flat netlist is cleaned. For a whole
+  top this takes 10 to 17 minutes a side on a loaded machine, against more
+  than 30 for the second try, which elaborates the design flat as
+  ``read_slang`` does by default. The flat elaboration stays as the fallback
+  because keeping the hierarchy is experimental in ``read_slang``.
+
+  Yosys numbers internal names in the order their cells were made, and
   some of its passes order the bits of a cell by name, so a fault that adds
-  a cell, such as an inverter, would otherwise change names and bit orders
-  far from it.
+  a cell, such as an inverter, would change names and bit orders far from
+  it. The names are therefore numbered again (``rename -enumerate``) before
+  the folding, and the two netlists are compared in a canonical form. An
+  internal name is one that Yosys made: a private name, an ``$early`` or
+  ``_N_`` name of ``rename -enumerate``, or a private name of a submodule
+  that ``flatten`` made public. Every internal name gets a class from the
+  statements that mention it (a wire, memory, cell or connection, with its
+  internal names cut out) and from the classes of the other names in those
+  statements, refined until no class splits. A tie that is left is broken
+  by singling out one name and refining again. The names are then renamed
+  in class order, ``hdlname`` attributes are dropped, and the statements,
+  the parameters and connections of each cell and the attributes are
+  sorted. The renaming is one to one and leaves every port and every name
+  from the RTL as it was, so identical canonical texts still mean the same
+  netlist. A tie broken in a different order can only make two equal
+  netlists compare different, never the reverse. For a whole top the
+  canonical form takes about 3 minutes and 2 GB a side.
 * Otherwise both are flattened, ``equiv_make`` pairs every named net and
   flop by name, and ``equiv_simple`` must prove each pair equal from the
   paired nets and inputs that feed it, or ``equiv_status -assert`` fails
@@ -1213,7 +1229,8 @@ because each needs a build of a whole top-level testbench or a proof over a
 whole top. They run one or two at a time with ``make mutants
 MUTANTS=m89,... JOBS=1 ROW_JOBS=2``, where ``ROW_JOBS`` gives each row's
 build two compile jobs. The four rows that joined CI (m52, m73, m103 and
-m104) took 3 s, 1 s, 59 s and 75 s on their own.
+m104) took 3 s, 1 s, 59 s and 75 s on their own, while a wiring row takes
+12 to 18 minutes and about 2 GB (table below), so none of them is in CI.
 
 Row m08 survived until ``tb_fetch`` gained its broadcast check. That check
 excused a private row within 40 cycles of the decoder's own last private
@@ -1255,49 +1272,58 @@ groups of their own.
 m91 inverts the class-done input of the sequencer inside ``esn_core``.
 ``esn_mem`` ties that input low and builds the sequencer without its class
 state, so only ``esn_sensor`` can show the fault, and the row's test is
-now ``sensor-smoke``, whose chain ends in a class layer. m93 and m94 change
-the constants that ``esn_mem`` ties to the binner inputs of the register
-block. Without the binner, ``esn_regs`` reads neither input, so no test of
-``esn_mem`` can see them. Both are marked equivalent and were proved by
-identical netlists with the hierarchy kept (1,173 s and 1,115 s for the
-row, before the early renumbering was added to the script). m108 inverts
-``m_axi_bid_i`` on its way into the core, and the DMA reads no ID bit of a
-write response. It is marked equivalent too, but its netlists with the
-hierarchy kept differed in four comparisons, each the same logic with the
-bits of its operand in another order, because a pass ordered them by the
-shifted names. With the names numbered before the folding as well, the
-two netlists hold the same cells, counted with their internal names
-blanked out, but the names still came out in another order, so the text
-comparison fails and the row is not settled. The flat fallback was stopped
-unfinished. Renamed outside the script, by an order that each name takes
-from the cells and named nets around it, the two texts were identical, so
-a canonical renaming of that kind in the comparison should settle m108.
-That step is not in ``mutants.py`` yet.
+``sensor-smoke``, whose chain ends in a class layer. m93 and m94 change the
+constants that ``esn_mem`` ties to the binner inputs of the register block.
+Without the binner, ``esn_regs`` reads neither input, so no test of
+``esn_mem`` can see them. Both were proved by identical netlists with the
+hierarchy kept (1,173 s and 1,115 s for the row, before the early
+renumbering was added to the script). m108 inverts ``m_axi_bid_i`` on its
+way into the core, and the DMA reads no ID bit of a write response. Its two
+netlists of ``esn_sensor`` with the hierarchy kept (2.9 million lines and
+242,445 cells each) differ in 13,593 lines of each text. With the internal
+names blanked out, those lines are the same on both sides, and the
+canonical forms are identical, so ``make mutants`` proves the row
+equivalent.
 
-m89 and m90 were built once with the watchdog in place, but in both builds
-Verilator was stopped by a signal from outside the run after about 100 s,
-which the script reports as an error that says nothing of the row. m91 was
-stopped during its build because it could not finish in the time left, and
-m92 and m107 did not start. Each of these rows builds a whole top-level testbench, and the two
-build slots of the shared machine were mostly taken by other builds. With
-the watchdogs a row that hangs ends within minutes of its build, so the
-five rows fit in one ``make mutants MUTANTS=m89,m90,m91,m92,m107 JOBS=1
-ROW_JOBS=2``.
+The other wiring rows were run one at a time with ``make mutants
+MUTANTS=<row> JOBS=1 ROW_JOBS=2`` through the testbench build slots, two
+rows side by side except m107, on a machine shared with other builds. Each
+build peaked at about 2 GB. All five were killed by their testbench, three
+of them by the cycle watchdog. Nearly all of a row's time is the build,
+except for m107, whose simulation ran about 310 s up to the watchdog of
+``sensor_smoke``.
+
+======  ================  ============================================  ========
+Row     Test              Verdict                                       Row time
+======  ================  ============================================  ========
+m89     ``tb-top_smoke``  watchdog at 7,000 cycles, no write beat yet   750 s
+m90     ``tb-top_smoke``  watchdog at 7,000 cycles                      763 s
+m91     ``sensor-smoke``  class frame closed with none of its 10        819 s
+                          words, ``IRQ_STATUS`` and result mismatch
+m92     ``tb-top_smoke``  ``STATUS`` reads 0x4 and ``IRQ_STATUS`` 0x9,  814 s
+                          the model expects 0x0 and 0x1
+m107    ``sensor-smoke``  watchdog at 125,000 cycles, no chain started  1,040 s
+m108    proof             identical canonical netlists with the         2,428 s
+                          hierarchy kept (about 17 minutes a side)
+======  ================  ============================================  ========
+
+The canonical comparison was also tried by hand on unit netlists. It finds
+the killed rows m22 and m42 to m46 different from the original. It finds
+the same netlist for a double inversion of an ``esn_dma`` input and for a
+wrapper that inverts the ``m_axi_bid_i`` input of ``esn_dma`` (the fault of
+m108 in small), whose raw texts differ.
 
 ==========================  =====  ==========================================
 Result                      Rows   Notes
 ==========================  =====  ==========================================
-Killed by its test          80     m08 after the broadcast check of
+Killed by its test          85     m08 after the broadcast check of
                                    ``tb_fetch``; m83, m96, m99 and m104
-                                   after the checks below
-Proved equivalent           9      m23, m26, m52, m61, m73, m84, m93, m94
-                                   and m102
+                                   after the checks below; m89 to m92 and
+                                   m107 on a whole top
+Proved equivalent           10     m23, m26, m52, m61, m73, m84, m93, m94,
+                                   m102 and m108
 Waived                      2      m18 and m30, each with its reason in the
                                    table
-Not settled                 6      m89 and m90 (builds stopped from
-                                   outside) and m92 on ``tb-top_smoke``,
-                                   m91 and m107 on ``sensor-smoke``; m108
-                                   not proved
 ==========================  =====  ==========================================
 
 Four new checks were added to kill survivors. ``tb_binner`` now reads the

@@ -425,7 +425,8 @@ def canonical_module(module):
     def refine(colour):
         classes = len(set(colour))
         while True:
-            statement_colour = rank([(statement_template[number], tuple(colour[name] for name in ids))
+            statement_colour = rank([(statement_template[number],
+                                      tuple(colour[name] for name in ids))
                                      for number, ids in enumerate(refs)])
             colour = rank([(colour[name], tuple(sorted((statement_colour[number], position)
                                                        for number, position in uses[name])))
