@@ -850,6 +850,18 @@ module tb_seq;
   int unsigned inject_cycle;
   int unsigned flush_cycles;
 
+  // Monitor state for a chain about to start
+  task automatic start_chain_tracking();
+    current_layer = 0;
+    read_layer = -1;
+    chain_running = 1'b1;
+    chain_ended = 1'b0;
+    saw_flush = 1'b0;
+    saw_clear = 1'b0;
+    layer_tile_count = 0;
+    flush_cycles = 0;
+  endtask
+
   function automatic void cfg_field(int l, string name, longint unsigned actual,
                                     longint unsigned expected);
     checks++;
@@ -1405,13 +1417,7 @@ module tb_seq;
     reports_code.delete();
     reports_addr.delete();
     report_watch = 1'b1;
-    current_layer = 0;
-    read_layer = -1;
-    chain_running = 1'b1;
-    chain_ended = 1'b0;
-    saw_flush = 1'b0;
-    saw_clear = 1'b0;
-    layer_tile_count = 0;
+    start_chain_tracking();
     late_offset = offset;
     late_step = -1;
     late_write = write;
@@ -1502,14 +1508,7 @@ module tb_seq;
     if (kind == InjectAxiRead) begin
       exp_end_code = ErrAxiRead;
     end
-    current_layer = 0;
-    read_layer = -1;
-    chain_running = 1'b1;
-    chain_ended = 1'b0;
-    saw_flush = 1'b0;
-    saw_clear = 1'b0;
-    layer_tile_count = 0;
-    flush_cycles = 0;
+    start_chain_tracking();
     @(negedge clk);
     chain_base <= desc_addr[0];
     start <= 1'b1;
