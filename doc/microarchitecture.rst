@@ -916,7 +916,10 @@ after the beat. The DMA reports the error in the cycle after the beat
 (``dma_bin_read_error_o``, its first-error pulse), and a beat pushed into the
 queue reaches its head no earlier than that cycle. From the pulse on, the unit
 loads no further word and makes no further request until the flush clears
-the frame, so no word of the errored beat or of a later beat is sent. The core holds the
+the frame, so no word of the errored beat or of a later beat is sent. A
+request already offered at the pulse stays up until the DMA takes it or the
+flush drops it, like any other offer. It issues no AR, because the flush is
+up from the cycle after the pulse. The core holds the
 sequencer's flush until that word is taken (``bin_seq_class_held``), because
 the consumer sees the interrupt as the end of a frame that has no ``tlast``.
 

@@ -1,7 +1,9 @@
 // Class-count stream. At the end of a chain with a classifier layer we read the counts back from
 // count_base in requests of four beats, as long as the beat queue has room for them, and send one
 // 32-bit word per class with tlast on the last. A flush stops the frame, but a word already on the
-// port stays valid until it is taken. An error response halts the frame before the flush begins.
+// port stays valid until it is taken. An error response halts the frame before the flush begins:
+// no new request or word follows it, and a request already offered stays up until it is taken or
+// the flush drops it.
 module esn_binner_class
   import esn_pkg::*;
 (
@@ -54,6 +56,7 @@ module esn_binner_class
   logic frame_end_q;
   logic halted_q;
   logic halted;
+  logic request_wait_q;
 
   assign frame_stop = seq_bin_flushing_i || core_bin_clear_i;
 
@@ -72,10 +75,24 @@ module esn_binner_class
     end
   end
 
-  // Read-back requests, each with room reserved for all its beats
+  // A request offered and not yet taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_wait_q <= 1'b0;
+    end else if (frame_stop) begin
+      request_wait_q <= 1'b0;
+    end else begin
+      request_wait_q <= class_dma_read_req_valid_o && !dma_class_read_req_ready_i;
+    end
+  end
+
+  // Read-back requests, each with room reserved for all its beats. The address and the beats left
+  // hold while a request waits and the room can only grow, so an offer made before a halt stays
+  // up unchanged.
   assign request_beats = (beats_left_q < BeatCountWidth'(RequestBeats)) ? 3'(beats_left_q) :
       3'(RequestBeats);
-  assign class_dma_read_req_valid_o = active_q && !frame_stop && !halted && (beats_left_q != '0) &&
+  assign class_dma_read_req_valid_o = active_q && !frame_stop && (!halted || request_wait_q) &&
+      (beats_left_q != '0) &&
       (32'(reserved_q) + RequestBeats <= QueueDepth);
   assign class_dma_read_req_o = '{addr: read_addr_q, beats: DmaLenWidth'(request_beats)};
   assign request_fire = class_dma_read_req_valid_o && dma_class_read_req_ready_i;

@@ -20,6 +20,8 @@ module tb_binner;
   localparam int unsigned WatchdogCycles = 4 * MaxCycles;
   localparam int unsigned QuietCycles = 16;
   localparam int unsigned ErrorFrames = 3;
+  localparam int unsigned DirectedChannels = 20;
+  localparam int unsigned DirectedErrorBeat = 3;
 
   // Register words
   localparam int unsigned RegCtrl = 'h00;
@@ -206,7 +208,10 @@ module tb_binner;
   addr_t read_addr[$];
   int unsigned read_beats[$];
 
-  assign read_req_ready = !read_stall;
+  // The directed frame's one-beat request is refused until the flush, see below
+  logic directed_hold = 1'b0;
+
+  assign read_req_ready = !read_stall && !(directed_hold && read_req.beats == DmaLenWidth'(1));
 
   // A frame may have one beat answered with an error. Its data are inverted, so that a word taken
   // from it also fails the compare, and the error follows in the next cycle as the DMA reports it.
@@ -426,6 +431,8 @@ module tb_binner;
   int unsigned class_errors = 0;
   int unsigned error_frames = 0;
   logic error_window = 1'b0;
+  logic directed_frame = 1'b0;
+  int unsigned directed_frames = 0;
   logic [31:0] class_expected[$];
 
   // Like the register file, a software start takes the cycle and the binner's request waits
@@ -478,10 +485,13 @@ module tb_binner;
             countdown <= countdown - 1;
             if (countdown == 1) begin
               first_layer_done <= 1'b1;
-              if (error_window || $urandom_range(1) == 0) begin
+              if (directed_frame || error_window || $urandom_range(1) == 0) begin
                 int unsigned channels;
                 addr_t base;
-                channels = $urandom_range(40, 1);
+                bit directed;
+                directed = directed_frame;
+                directed_frame = 1'b0;
+                channels = directed ? DirectedChannels : $urandom_range(40, 1);
                 base = 32'h3000_0000 + 32'($urandom_range(255)) * 32'h100;
                 for (int word = 0; word < (channels + 3) / 4 * 4; word++) begin
                   logic [127:0] beat;
@@ -496,11 +506,16 @@ module tb_binner;
                 frame_beats = 0;
                 frame_words_taken = 0;
                 error_beat = -1;
-                if (error_window && error_frames < ErrorFrames) begin
+                if (directed) begin
+                  error_beat = DirectedErrorBeat;
+                  directed_hold <= 1'b1;
+                  directed_frames++;
+                end else if (error_window && error_frames < ErrorFrames) begin
                   error_beat = $urandom_range((channels + 3) / 4 - 1);
                   error_frames++;
                 end
-                if ($urandom_range(3) == 0) cls_stall_left = $urandom_range(6000, 2000);
+                if (!directed && $urandom_range(3) == 0)
+                  cls_stall_left = $urandom_range(6000, 2000);
                 long_stall_seen = 1'b0;
                 class_start <= 1'b1;
                 class_base <= base;
@@ -520,6 +535,7 @@ module tb_binner;
         class_expected.delete();
       end
     end
+    if (!rst_ni || flushing || clear) directed_hold <= 1'b0;
   end
 
   // Class words against the count memory, with tlast on the last word of the frame only. The
@@ -596,6 +612,41 @@ module tb_binner;
       if (cls_tvalid && cls_tready) class_taken++;
     end
   end
+
+  // Error response while a one-beat request waits. The directed frame has five beats, so its
+  // one-beat second request is offered as soon as the first is taken. The server refuses it until
+  // the flush, and the error on the first request's last beat arrives while it waits. The offer
+  // must stay up until the flush drops it.
+  logic one_beat_waiting = 1'b0;
+  int unsigned directed_hits = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !flushing && !clear && directed_hold) begin
+      if (read_error && one_beat_waiting) directed_hits++;
+      if (one_beat_waiting && !read_req_valid) begin
+        $error("one-beat count read request withdrawn before it was taken, with no flush");
+        errors++;
+      end
+    end
+    one_beat_waiting <= rst_ni && read_req_valid && !read_req_ready &&
+        read_req.beats == DmaLenWidth'(1);
+  end
+
+  task automatic class_error_waiting_request();
+    int unsigned cycles;
+    while (chain_state != ChainIdle || start_valid || apb_start_request) @(negedge clk_i);
+    directed_frame = 1'b1;
+    apb_start_request = 1'b1;
+    cycles = 0;
+    while ((directed_frame || directed_hold || chain_state != ChainIdle) && cycles < 20000) begin
+      @(negedge clk_i);
+      cycles++;
+    end
+    if (cycles >= 20000) begin
+      $error("directed class frame did not end");
+      errors++;
+    end
+  endtask
 
   // Result reference
   typedef struct packed {
@@ -1187,7 +1238,10 @@ module tb_binner;
           enable_binner();
           bus.put(1);
         end
-        2: class_error_window();
+        2: begin
+          class_error_window();
+          class_error_waiting_request();
+        end
         3: flush(($urandom_range(1) == 0) ? ErrAborted : ErrAxiWrite, phase >= 4);
         default: ;
       endcase
@@ -1234,19 +1288,20 @@ module tb_binner;
 
     if (starts < 6 || toggles == 0 || flushes == 0 || idle_flush_ends == 0 || class_frames_done < 2 ||
         ref_chains < 8 || class_errors < 2 || long_stalls == 0 || idle_offsets.size() != 4 ||
-        class_owed_half_held == 0) begin
+        class_owed_half_held == 0 || directed_frames == 0 || directed_hits != directed_frames) begin
       $error(
-          "too little exercised: %0d starts, %0d toggles, %0d flushes (%0d from idle), %0d class frames, %0d chains, %0d read errors, %0d long class stalls, %0d requests owed with half the queue held",
+          "too little exercised: %0d starts, %0d toggles, %0d flushes (%0d from idle), %0d class frames, %0d chains, %0d read errors, %0d long class stalls, %0d requests owed with half the queue held, %0d of %0d directed errors with a one-beat request waiting",
           starts, toggles, flushes, idle_flush_ends, class_frames_done, ref_chains, class_errors,
-          long_stalls, class_owed_half_held);
+          long_stalls, class_owed_half_held, directed_hits, directed_frames);
       errors++;
     end
 
     if (errors == 0) begin
       $display(
-          "PASS tb_binner: %0d binner starts, %0d software starts, %0d chains, %0d class frames of %0d, %0d enable toggles, %0d flushes (%0d from idle), %0d read errors in class frames, %0d long class stalls, %0d error clears at a chain end, %0d events",
+          "PASS tb_binner: %0d binner starts, %0d software starts, %0d chains, %0d class frames of %0d, %0d enable toggles, %0d flushes (%0d from idle), %0d read errors in class frames (%0d with a one-beat request waiting), %0d long class stalls, %0d error clears at a chain end, %0d events",
           starts, apb_starts, ref_chains, class_frames_done, class_frames, toggles, flushes,
-          idle_flush_ends, class_errors, long_stalls, error_clear_meets_end, ref_events);
+          idle_flush_ends, class_errors, directed_hits, long_stalls, error_clear_meets_end,
+          ref_events);
     end else begin
       $display("FAIL tb_binner: %0d errors", errors);
     end
