@@ -730,7 +730,11 @@ Flush
 On an AXI error, a mask table error or an abort, the sequencer raises
 ``seq_dma_flush``. The DMA stops accepting client requests and issuing
 bursts, drops returning read data, completes the bursts already issued and
-reports idle. In ``esn_sensor`` the flush also waits for a class word already
+reports idle. A client request that waits when the flush begins stays up
+until the clear, like any other offer. The sequencer's descriptor request is
+one example: it can wait behind the directory prefetch when an ``ABORT``
+arrives, and it is then kept through the flush although the state has left
+``SeqDescReq``. In ``esn_sensor`` the flush also waits for a class word already
 on the port to be taken. The sequencer then pulses ``core_all_clear``, every unit
 returns to its reset state, and the error is reported two cycles later, while
 the psum banks are still being swept.

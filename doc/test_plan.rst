@@ -277,6 +277,19 @@ with what their logs show.
        idle, and the held AR must stay valid until it is taken. The chain
        then runs whole. Every ``ABORT`` lands in ``DescData``, so holding
        the AR does not reach ``abort.DescReq`` (see the cover points).
+   * - ``ABORT`` while the sequencer waits to request the next descriptor
+     - ``top_abort_desc_wait``
+     - ``test-top``
+     - Three 8 x 8 layers, the middle one without mask entries
+       (``retain=0``), at a read latency of 250 cycles. The middle layer
+       is issued a few cycles after its start, and the sequencer then
+       waits in ``DescReq`` until that layer's directory read has returned
+       on the descriptor client. An ``ABORT`` is written 20 cycles after
+       the AR of that directory read (``+abort_at=output:0``). It must end
+       with ``ABORTED``, ``ERR_ADDR`` zero, fewer layers done than the
+       chain has, memory matching the model outside the stopped layer and
+       the AXI port idle, and the chain then runs whole. The cover report
+       shows the state it landed in.
    * - An APB access and a layer start in the first cycle after reset
      - ``top_reset``, ``top_reset_points``, ``top_regs`` (APB phases
        against the end of reset)
@@ -531,7 +544,13 @@ after a scan's write error. About one class frame in four meets a consumer
 that takes nothing for 2,000 to 6,000 cycles, and the run fails unless a word
 waited through such a stall. While the stream is quiet, three frames have one
 count beat answered with an error (its data inverted, the error one cycle
-later as the DMA reports it) and end through a flush. A step with
+later as the DMA reports it) and end through a flush. After them, in two
+of the eight phases, a directed frame of 20 counts has its error on the
+last beat of its first request of four. Its one-beat second request is
+offered as soon as the first is taken, and the read server refuses it until
+the flush, so the error arrives while it waits. The run fails if that
+request falls before the flush, and unless every directed frame met its
+error that way. A step with
 ``BIN_IDLE = 400`` takes words one cycle before, in and one and two cycles
 after the cycle in which the timeout closes the window, after a word taken
 some cycles after the opening word or in the cycle right after it.
@@ -1101,11 +1120,23 @@ Testbench       Seeds     First failure
                           waits for ready when the DMA reports an error on
                           a beat of the request before it, and the class
                           unit halts and withdraws the waiting request in
-                          the next cycle, with no flush. The checker
-                          requires a request to stay until it is taken or a
-                          flush drops it, so the RTL or the checker must
-                          change. The testbench's stimulus is legal here.
+                          the next cycle, with no flush.
 ==============  ========  ===================================================
+
+The RTL was wrong there. A unit keeps an offer on a valid and ready
+handshake until it is taken or a clear drops it (see the global control
+section of the microarchitecture), and the DMA's read clients are held to
+the same rule. The interface asks only that no word of the errored beat or
+a later one reaches the port, and the class unit still stops its words and
+its new requests at the error. It now keeps a request that was already
+offered up until the DMA takes it or the flush drops it. Such a request
+issues no AR. The DMA takes it into its request register in the cycle of
+the error pulse at the earliest, the flush is up from the next cycle, and
+the DMA issues no burst during a flush. ``tb_binner``
+has a directed frame for the case (see the binner's unit testbench below).
+With the old class unit it fails on seed 1 at its first directed frame,
+with the fix ``make unit-binner`` passes on seeds 1 to 10, and the
+testbench as it was before the directed frame passes seed 9.
 
 Every other run passed. ``tb_binner`` no longer fails seed 3, and
 ``tb_fetch`` passes all ten seeds. Its item-end layer (the last of its
@@ -1512,17 +1543,28 @@ design counted every ``abort.<state>`` and ``reset.<state>`` point of
   (``top_regs``) or together with ``START`` (``top_busy``, ``top_repeat``).
   The registers pass no abort on while idle, so the point now counts the APB
   write of ``ABORT`` itself.
-* ``abort.DescReq`` and ``error.Aborted.DescReq``: an ``ABORT`` lands at
-  the earliest three cycles after the ``START`` pready cycle, and the
-  sequencer has left ``DescReq`` by then. ``top_abort_desc_held`` holds
-  ``arready`` low from ``START`` to 12 cycles after it and aims an
-  ``ABORT`` at every cycle from 3 to 19 cycles after ``START``. All 17 land
-  in ``DescData``, so the sequencer leaves ``DescReq`` when the descriptor
-  request is handed on, not when the AR is taken, and backpressure on AR
-  cannot hold it there. Both points stay listed as known. A start that
-  needs no APB write, the binner's, could be aimed at with the write
-  responses of the scan that fills a set, which the AXI memory controls,
-  but no test does that yet.
+* ``abort.DescReq`` and ``error.Aborted.DescReq``: the sequencer leaves
+  ``DescReq`` in the cycle in which the DMA's descriptor client takes the
+  request into its own register, not when the AR is taken.
+  ``top_abort_desc_held`` shows this: it holds ``arready`` low from
+  ``START`` to 12 cycles after it and aims an ``ABORT`` at every cycle from
+  3 to 19 cycles after ``START``, and all 17 land in ``DescData``. At a
+  chain start the client is always free, and an ``ABORT`` lands three
+  cycles after ``START`` at the earliest, so no start can be aimed at,
+  whether from APB or from the binner. The client refuses a request only
+  while the directory prefetch, which shares it, has a read outstanding
+  (from a layer's start to its last directory beat), or while the class
+  unit asks for counts, which happens only in ``Class``. A chained layer's
+  next descriptor is requested once the layer is issued, that is, once its
+  last masks have arrived. The masks are read after the directory and
+  return in order, so the client is normally free by then. A layer with no
+  mask entries reads no masks and is issued a few cycles after its start,
+  so the sequencer waits in ``DescReq`` for about one read latency.
+  ``top_abort_desc_wait`` lands an ``ABORT`` there. On the sequencer as it
+  was, every ``ABORT`` aimed into that wait stopped the run on the
+  sequencer checker's ``read_req_held`` assertion, because the flush took
+  the state out of ``DescReq`` and with it the waiting descriptor request.
+  The sequencer now keeps such a request up until the clear.
 
 ``sensor_reset_class`` reaches ``reset.Class`` by a reset while a class word
 is presented. In ``esn_mem`` the class counts are

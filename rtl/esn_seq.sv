@@ -105,6 +105,7 @@ module esn_seq
   logic busy_q;
   logic flushing_q;
   logic flush_armed_q;
+  logic desc_req_held_q;
   addr_t desc_addr_q;
   logic [DescKeptBeats*WordsPerBeat-1:0][31:0] desc_q;
   logic [2:0] desc_beat_q;
@@ -440,7 +441,19 @@ module esn_seq
   assign desc_req_fire = seq_dma_read_req_valid_o[DescClient] && dma_seq_read_req_ready_i[DescClient];
   assign desc_beat_fire = (state_q == SeqDescData) && dma_seq_read_valid_i[DescClient];
 
-  assign seq_dma_read_req_valid_o[DescClient] = (state_q == SeqDescReq);
+  // A flush can meet the request while the directory prefetch holds the client. The request then
+  // stays up through the flush, as every offer does, and the clear drops it.
+  assign seq_dma_read_req_valid_o[DescClient] = (state_q == SeqDescReq) || desc_req_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_req_held_q <= 1'b0;
+    end else if (seq_all_clear_o) begin
+      desc_req_held_q <= 1'b0;
+    end else if (flush_start && (state_q == SeqDescReq) && !desc_req_fire) begin
+      desc_req_held_q <= 1'b1;
+    end
+  end
   assign seq_dma_read_req_o[DescClient].addr = desc_addr_q;
   assign seq_dma_read_req_o[DescClient].beats = DmaLenWidth'(DescriptorBeats);
 

@@ -37,6 +37,7 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_abort_next top_first_tile top_decoder_queue top_header top_timesteps_mid top_abort_states \
   top_reset_states top_matrix_short_k1 top_matrix_short_k3 top_matrix_short_k5 top_matrix_short_k7
 TB_TESTS += top_abort_desc_held top_err_desc_read
+TB_TESTS += top_abort_desc_wait
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
@@ -185,6 +186,14 @@ TB_ARGS_top_reset_states := +verilator+seed+63 +test=reset_states +seed=63 $(TB_
 # ABORT at each cycle while the memory holds the descriptor AR for 12 cycles after START
 TB_ARGS_top_abort_desc_held := +verilator+seed+137 +test=abort_held +seed=137 +read_hold=12 +latency=6 \
   +wlatency=4 +spec="h=4 w=4 cin=16 cout=16 t=1 k=1"
+# ABORT while the sequencer waits in DescReq for layer 2's descriptor. Layer 1 has no mask
+# entries, so it is issued a few cycles after its start, while its directory prefetch still
+# holds the descriptor read client for about one read latency. The slow write responses keep
+# layer 0 running until layer 1's tables are in. The ABORT comes 100 cycles after the
+# prefetch's AR, and the wait lasts from about 10 to 255 cycles after it.
+TB_ARGS_top_abort_desc_wait := +verilator+seed+139 +test=abort +seed=139 +latency=250 \
+  +wlatency=400 +abort_at=output:0 +after_cycles=100 \
+  +spec="h=8 w=8 cin=16 cout=16 t=1; retain=0; cout=16"
 TB_ARGS_top_busy := +verilator+seed+41 +test=busy +seed=41 +bp=20 \
   +spec="h=12 w=12 cin=32 cout=32 t=2; cout=16"
 TB_ARGS_top_repeat := +verilator+seed+42 +test=repeat +seed=42 \

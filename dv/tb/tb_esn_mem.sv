@@ -1028,10 +1028,11 @@ module tb_esn_mem;
   endtask
 
   // +abort_at=KIND:LAYER aborts after_cycles after the first read of that area of that layer,
-  // KIND being desc, rowptr, mask or weight
+  // KIND being desc, rowptr, mask, weight or output. The first read of layer L's output is
+  // layer L + 1's directory prefetch.
   function automatic void parse_abort_area(string text);
-    string kinds[4] = '{"desc", "rowptr", "mask", "weight"};
-    int area_kinds[4] = '{0, 4, 3, 2};
+    string kinds[5] = '{"desc", "rowptr", "mask", "weight", "output"};
+    int area_kinds[5] = '{0, 4, 3, 2, 5};
     int colon = -1;
     for (int i = 0; i < text.len(); i++) if (text[i] == ":") colon = i;
     if (colon > 0) abort_area_layer = text.substr(colon + 1, text.len() - 1).atoi();
