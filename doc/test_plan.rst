@@ -278,8 +278,9 @@ with what their logs show.
        then runs whole. Every ``ABORT`` lands in ``DescData``, so holding
        the AR does not reach ``abort.DescReq`` (see the cover points).
    * - ``ABORT`` while the sequencer waits to request the next descriptor
-     - ``top_abort_desc_wait``
-     - ``test-top``
+     - ``top_abort_desc_wait``; ``tb_seq`` (abort in a waiting descriptor
+       request)
+     - ``test-top``, ``unit-seq``
      - Three 8 x 8 layers, the middle one without mask entries
        (``retain=0``), at a read latency of 250 cycles. The middle layer
        is issued a few cycles after its start, and the sequencer then
@@ -289,7 +290,11 @@ with what their logs show.
        with ``ABORTED``, ``ERR_ADDR`` zero, fewer layers done than the
        chain has, memory matching the model outside the stopped layer and
        the AXI port idle, and the chain then runs whole. The cover report
-       shows the state it landed in.
+       shows the state it landed in. ``tb_seq`` refuses the descriptor
+       request while the first layer of a two-layer chain runs and aborts
+       in the cycle after the second descriptor's request first waits. The
+       request must stay up until the clear, and each of the three chains
+       must meet it.
    * - An APB access and a layer start in the first cycle after reset
      - ``top_reset``, ``top_reset_points``, ``top_regs`` (APB phases
        against the end of reset)

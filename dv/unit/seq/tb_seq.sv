@@ -18,6 +18,8 @@ module tb_seq;
   // A write error or an abort of the current layer once the next layer holds a pending error
   localparam int unsigned InjectWriteOverPending = 4;
   localparam int unsigned InjectAbortOverPending = 5;
+  // An abort while the next descriptor's request waits for the read client
+  localparam int unsigned InjectAbortDescWait = 6;
 
   // Where an error response is placed around a chain's report
   localparam int unsigned LateNone = 0;
@@ -698,6 +700,8 @@ module tb_seq;
   logic inject_armed;
   logic inject_optional;
   logic expect_quiet;
+  logic desc_wait_held = 1'b0;
+  int unsigned desc_wait_aborts = 0;
 
   // DMA read path
   typedef struct packed {
@@ -764,6 +768,9 @@ module tb_seq;
     if (rst_n) begin
       // Read requests and returning beats
       for (int c = 0; c < 2; c++) read_req_ready[c] <= !dma_flush && chance(ready_percent);
+      if ((inject_armed && inject_kind == InjectAbortDescWait && dut.layer_active_q)
+          || desc_wait_held)
+        read_req_ready[0] <= 1'b0;
       read_valid <= '0;
       read_last  <= 1'b0;
       read_data  <= {4{$urandom}};
@@ -1254,6 +1261,12 @@ module tb_seq;
         flush_cycles++;
         if (!flushing) fail("flush without STATUS.FLUSHING");
       end
+      // The request found waiting by the abort stays up until the clear
+      if (desc_wait_held && dma_flush) begin
+        checks++;
+        if (!read_req_valid[0]) fail("descriptor request dropped during the flush");
+      end
+      if (all_clear) desc_wait_held = 1'b0;
       if (all_clear) begin
         checks++;
         if (saw_clear) fail("second clear in one flush");
@@ -1284,6 +1297,14 @@ module tb_seq;
           exp_end_code = ErrAborted;
           exp_end_addr = 0;
           inject_armed = 1'b0;
+        end else if (inject_kind == InjectAbortDescWait && read_req_valid[0] && !read_req_ready[0]
+            && dut.layer_active_q) begin
+          abort <= 1'b1;
+          exp_end_code = ErrAborted;
+          exp_end_addr = 0;
+          inject_armed = 1'b0;
+          desc_wait_held = 1'b1;
+          desc_wait_aborts++;
         end else if (inject_kind >= InjectWriteOverPending && dut.pend_valid_q) begin
           // The current layer's own error wins over the held one
           if (inject_kind == InjectWriteOverPending) begin
@@ -1504,6 +1525,7 @@ module tb_seq;
       inject_after = $urandom_range(1, total < 40 ? total : 40);
     end
     inject_cycle = cycle + $urandom_range(5, 300);
+    if (kind == InjectAbortDescWait) inject_cycle = cycle;
     rowptr_beats_seen = 0;
     if (kind == InjectAxiRead) begin
       exp_end_code = ErrAxiRead;
@@ -1864,6 +1886,24 @@ module tb_seq;
       single_layer(sh, 1);
       run_chain("chain after flush", InjectNone, 70, 1'b0);
     end
+
+    // An abort while the second layer's descriptor request waits for the client
+    for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
+      num_layers = 2;
+      sh = random_shape(1);
+      set_layer(0, sh, 1'b0);
+      place_layer(0, 1, 0);
+      sh = random_shape(1);
+      sh.last = 1'b1;
+      set_layer(1, sh, 1'b0);
+      place_layer(1, 1, 0);
+      run_chain("abort in a waiting descriptor request", InjectAbortDescWait, 70, 1'b0);
+    end
+    if (desc_wait_aborts != 3)
+      fail($sformatf("%0d of 3 aborts met a waiting descriptor request", desc_wait_aborts));
+    sh = random_shape(0);
+    single_layer(sh, 1);
+    run_chain("chain after an abort in the request", InjectNone, 70, 1'b0);
 
     // Error responses around a chain's report: before, in and after the report of a failed
     // descriptor, with a START in the cycle after, and in the last two cycles of a flush
