@@ -1569,7 +1569,16 @@ design counted every ``abort.<state>`` and ``reset.<state>`` point of
   was, every ``ABORT`` aimed into that wait stopped the run on the
   sequencer checker's ``read_req_held`` assertion, because the flush took
   the state out of ``DescReq`` and with it the waiting descriptor request.
-  The sequencer now keeps such a request up until the clear.
+  The sequencer now keeps such a request up until the clear. On the
+  sequencer before that change, aims at 10, 20, 60, 150 and 240 cycles
+  after the directory read's AR all stopped on that assertion, one at 260
+  landed in ``DescData``, and the test's own aim at 100, run with the
+  assertion's stop lifted (``+verilator+error+limit+100``), counted one hit
+  on ``abort.DescReq`` and on ``error.Aborted.DescReq`` and passed its
+  checks in 6,969 cycles. ``top_abort_desc_wait`` has not run on the
+  changed sequencer, because no testbench build slot came free in time, so
+  its watchdog is still the testbench default. ``make unit-seq`` runs
+  such an abort on the changed sequencer and passes on seeds 1 to 10.
 
 ``sensor_reset_class`` reaches ``reset.Class`` by a reset while a class word
 is presented. In ``esn_mem`` the class counts are

@@ -69,6 +69,7 @@ WATCHDOG_top_matrix_short_k1 := 2000000
 WATCHDOG_top_matrix_short_k3 := 2000000
 WATCHDOG_top_matrix_short_k5 := 2000000
 WATCHDOG_top_matrix_short_k7 := 2000000
+WATCHDOG_top_abort_desc_wait := 2000000
 
 # esn_mem long list
 WATCHDOG_top_channels_512 := 577000
