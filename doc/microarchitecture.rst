@@ -730,7 +730,11 @@ Flush
 On an AXI error, a mask table error or an abort, the sequencer raises
 ``seq_dma_flush``. The DMA stops accepting client requests and issuing
 bursts, drops returning read data, completes the bursts already issued and
-reports idle. In ``esn_sensor`` the flush also waits for a class word already
+reports idle. A client request that waits when the flush begins stays up
+until the clear, like any other offer. The sequencer's descriptor request is
+one example: it can wait behind the directory prefetch when an ``ABORT``
+arrives, and it is then kept through the flush although the state has left
+``SeqDescReq``. In ``esn_sensor`` the flush also waits for a class word already
 on the port to be taken. The sequencer then pulses ``core_all_clear``, every unit
 returns to its reset state, and the error is reported two cycles later, while
 the psum banks are still being swept.
@@ -916,7 +920,10 @@ after the beat. The DMA reports the error in the cycle after the beat
 (``dma_bin_read_error_o``, its first-error pulse), and a beat pushed into the
 queue reaches its head no earlier than that cycle. From the pulse on, the unit
 loads no further word and makes no further request until the flush clears
-the frame, so no word of the errored beat or of a later beat is sent. The core holds the
+the frame, so no word of the errored beat or of a later beat is sent. A
+request already offered at the pulse stays up until the DMA takes it or the
+flush drops it, like any other offer. It issues no AR, because the flush is
+up from the cycle after the pulse. The core holds the
 sequencer's flush until that word is taken (``bin_seq_class_held``), because
 the consumer sees the interrupt as the end of a frame that has no ``tlast``.
 
