@@ -448,7 +448,7 @@ module esn_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_req_held_q <= 1'b0;
-    end else if (seq_all_clear_o) begin
+    end else if (seq_all_clear_o || desc_req_fire) begin
       desc_req_held_q <= 1'b0;
     end else if (flush_start && (state_q == SeqDescReq) && !desc_req_fire) begin
       desc_req_held_q <= 1'b1;
