@@ -656,12 +656,39 @@ module esn_gap_decoder
     end
   end
 
+  // Head valids
+  // The launch takes the head valids from flops of their own, prepared for each pop count like
+  // the entries. Decoded from out_count_q, they would sit behind that count's fanout to the
+  // entry selects, at the start of the loop through the launch back to pop_i.
+  logic [PopCounts-1:0][IssueWidth-1:0] head_valid_next;
+  logic [IssueWidth-1:0] head_valid_q;
+
+  always_comb begin
+    for (int pop = 0; pop < PopCounts; pop++) begin
+      for (int head = 0; head < IssueWidth; head++) begin
+        head_valid_next[pop][head] = (OutCountWidth + 1)'(out_count_q) +
+            (OutCountWidth + 1)'(push_count) > (OutCountWidth + 1)'(head + pop);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+    end else if (clear_i) begin
+      head_valid_q <= '0;
+    end else begin
+      head_valid_q <= head_valid_next[pop_i];
+    end
+  end
+
   always_comb begin
     for (int head = 0; head < IssueWidth; head++) begin
       head_o[head] = out_q[head];
-      head_valid_o[head] = out_count_q > OutCountWidth'(head);
     end
   end
+
+  assign head_valid_o = head_valid_q;
 
   assign starving_o = !cur_valid_q && desc_count == '0 && !fetch_active_q &&
       reserved_q == '0 && out_count_q == '0;

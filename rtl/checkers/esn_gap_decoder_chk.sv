@@ -28,6 +28,7 @@ module esn_gap_decoder_chk
     input logic [ SlotCountWidth-1:0] beats_used_q,
     input logic [  OutCountWidth-1:0] out_count_q,
     input logic [  OutCountWidth-1:0] reserved_q,
+    input logic [     IssueWidth-1:0] head_valid_o,
     input logic [                1:0] pop_i,
     input logic [                1:0] beat_pops,
     input logic                       row_done,
@@ -99,5 +100,13 @@ module esn_gap_decoder_chk
   stream_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(out_count_q) + 32'(reserved_q) <= OutDepth && OutCountWidth'(pop_i) <= out_count_q);
+
+  // The head valids have flops of their own and must follow the entry count
+  for (genvar head = 0; head < IssueWidth; head++) begin : g_head
+    head_valid_follows_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        head_valid_o[head] == (out_count_q > OutCountWidth'(head)))
+    else $error("head %0d valid %0d with %0d entries", head, head_valid_o[head], out_count_q);
+  end
 
 endmodule
