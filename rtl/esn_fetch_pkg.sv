@@ -62,22 +62,6 @@ package esn_fetch_pkg;
     logic [NumStreams-1:0][3:0] channel;
   } header_op_t;
 
-  // Row table cache of the row walker, one line per table beat of four rows
-  localparam int unsigned TableLines = 8;
-
-  typedef struct packed {
-    logic [3:0] valid;
-    logic [3:0][SbufAddrWidth-1:0] offset;
-  } table_line_t;
-
-  // Cache lookup of one row, with the address of the row's first data beat
-  typedef struct packed {
-    logic hit;
-    logic valid;
-    sbuf_addr_t offset;
-    sbuf_addr_t data_addr;
-  } row_entry_t;
-
   // Row or end of pair, ready for dispatch
   typedef struct packed {
     logic end_of_pair;

@@ -2,8 +2,7 @@
 // For each pair job we step through the tile's input rows of the pair's kernel row, read the
 // row table beat that covers the row (one beat holds four rows), and request the packet header
 // of every row that has one. Table entries stay cached for the whole item, so only its first
-// pairs wait for table reads. The cache lookup of the current row sits in a register, filled
-// for the next row one cycle ahead. Row ops wait in a small queue for their headers.
+// pairs wait for table reads. Row ops wait in a small queue for their headers.
 // An end-of-pair marker follows the last row, and columns without a channel get theirs first.
 // A marker behind headers still in flight takes a slot of the read port, so it returns in order
 // with them and the next pair's reads can start at once.
@@ -37,8 +36,15 @@ module esn_fetch_walker
 
   localparam int unsigned RowTokens = 6;
   localparam int unsigned TokenWidth = $clog2(RowTokens + 1);
+  localparam int unsigned TableLines = 8;
   localparam int unsigned LineWidth = $clog2(TableLines);
   localparam int unsigned TagWidth = 5 - LineWidth;
+
+  // Row table entries of one beat, only the fields the walker uses
+  typedef struct packed {
+    logic [3:0] valid;
+    logic [3:0][SbufAddrWidth-1:0] offset;
+  } table_line_t;
 
   logic clear;
   assign clear = core_all_clear_i;
@@ -74,12 +80,7 @@ module esn_fetch_walker
   table_line_t [TableLines-1:0] line_q;
   logic [4:0] fill_index_q;
   table_line_t line_fill;
-  row_entry_t row_entry_q;
-  row_entry_t start_entry;
-  row_entry_t next_entry;
-  row_entry_t fill_entry;
-  logic signed [9:0] start_window_row;
-  logic signed [9:0] next_window_row;
+  table_line_t line_read;
   logic [TokenWidth-1:0] tokens_used_q;
   logic token_free;
 
@@ -96,6 +97,9 @@ module esn_fetch_walker
   logic signed [9:0] row_step;
   logic row_in_map;
   logic [4:0] table_index;
+  logic cache_hit;
+  logic table_valid;
+  sbuf_addr_t table_offset;
   logic row_advance;
   logic row_read;
 
@@ -108,6 +112,11 @@ module esn_fetch_walker
   );
   assign row_in_map = walk_y_q >= 0 && walk_y_q < $signed({2'b00, cfg.in_height});
   assign table_index = walk_window_row_q[6:2];
+  assign line_read = line_q[table_index[LineWidth-1:0]];
+  assign cache_hit = line_valid_q[table_index[LineWidth-1:0]] &&
+      line_tag_q[table_index[LineWidth-1:0]] == table_index[4:LineWidth];
+  assign table_valid = line_read.valid[walk_window_row_q[1:0]];
+  assign table_offset = line_read.offset[walk_window_row_q[1:0]];
 
   always_comb begin
     for (int entry = 0; entry < 4; entry++) begin
@@ -115,49 +124,6 @@ module esn_fetch_walker
       line_fill.offset[entry] = sbuf_fetch_read_data_i[32*entry+:SbufAddrWidth];
     end
   end
-
-  // Row entry lookups
-  // The first row of a pair and the row after the current one are looked up in the cache from
-  // flops, and a returning table beat gives the current row's entry directly. The read address
-  // path then starts at row_entry_q instead of behind the line and entry selects.
-  function automatic row_entry_t entry_of(table_line_t line, logic [1:0] row, logic hit);
-    row_entry_t entry;
-    entry.hit = hit;
-    entry.valid = line.valid[row];
-    entry.offset = line.offset[row];
-    entry.data_addr = ring_add(line.offset[row], BeatIndexWidth'(1));
-    return entry;
-  endfunction
-
-  function automatic row_entry_t lookup(logic [6:0] window_row, logic [TableLines-1:0] valid,
-                                        logic [TableLines-1:0][TagWidth-1:0] tag,
-                                        table_line_t [TableLines-1:0] lines);
-    logic [4:0] index;
-    logic [LineWidth-1:0] line;
-    index = window_row[6:2];
-    line  = index[LineWidth-1:0];
-    return entry_of(lines[line], window_row[1:0], valid[line] && tag[line] == index[4:LineWidth]);
-  endfunction
-
-  assign start_window_row = first_y - $signed(
-      {8'b0, cfg.pad}
-  ) + $signed(
-      {7'b0, walk_job_q.kernel_row}
-  ) - $signed(
-      {3'b0, window.window_row_first}
-  );
-  assign next_window_row = walk_window_row_q + row_step;
-
-  // A new item drops every line in the cycle that start_entry is taken
-  always_comb begin
-    start_entry = lookup(start_window_row[6:0], line_valid_q, line_tag_q, line_q);
-    if (walk_job_q.item_first) begin
-      start_entry.hit = 1'b0;
-    end
-  end
-
-  assign next_entry = lookup(next_window_row[6:0], line_valid_q, line_tag_q, line_q);
-  assign fill_entry = entry_of(line_fill, walk_window_row_q[1:0], 1'b1);
   assign token_free = tokens_used_q < TokenWidth'(RowTokens);
 
   // End of pair markers
@@ -210,14 +176,14 @@ module esn_fetch_walker
     end else if (walk_state_q == WalkRow && walk_row_q != window.tile_rows) begin
       if (!row_in_map) begin
         row_advance = 1'b1;
-      end else if (!row_entry_q.hit) begin
+      end else if (!cache_hit) begin
         walker_read_valid_o = 1'b1;
         walker_read_addr_o  = ring_add(window.ring_base, BeatIndexWidth'(table_index));
-      end else if (!row_entry_q.valid) begin
+      end else if (!table_valid) begin
         row_advance = 1'b1;
       end else if (token_free) begin
         walker_read_valid_o = 1'b1;
-        walker_read_addr_o = row_entry_q.offset;
+        walker_read_addr_o = table_offset;
         walker_read_kind_o = ReadHeader;
         row_advance = walk_grant;
         row_read = walk_grant;
@@ -229,7 +195,7 @@ module esn_fetch_walker
     op_push = '0;
     op_push.row = walk_row_q[TileRowWidth-1:0];
     op_push.kernel_col = walk_job_q.kernel_col;
-    op_push.data_addr = row_entry_q.data_addr;
+    op_push.data_addr = ring_add(table_offset, BeatIndexWidth'(1));
     op_push.present = walk_job_q.present;
     op_push.channel = walk_job_q.channel;
     if (!row_read) begin
@@ -247,7 +213,6 @@ module esn_fetch_walker
       walk_row_q <= '0;
       walk_y_q <= '0;
       walk_window_row_q <= '0;
-      row_entry_q <= '0;
       line_valid_q <= '0;
       line_tag_q <= '0;
       fill_index_q <= '0;
@@ -257,7 +222,6 @@ module esn_fetch_walker
       walk_row_q <= '0;
       walk_y_q <= '0;
       walk_window_row_q <= '0;
-      row_entry_q <= '0;
       line_valid_q <= '0;
       line_tag_q <= '0;
       fill_index_q <= '0;
@@ -278,8 +242,13 @@ module esn_fetch_walker
           end
           walk_row_q <= '0;
           walk_y_q <= first_y - $signed({8'b0, cfg.pad}) + $signed({7'b0, walk_job_q.kernel_row});
-          walk_window_row_q <= start_window_row;
-          row_entry_q <= start_entry;
+          walk_window_row_q <= first_y - $signed(
+              {8'b0, cfg.pad}
+          ) + $signed(
+              {7'b0, walk_job_q.kernel_row}
+          ) - $signed(
+              {3'b0, window.window_row_first}
+          );
           if (job_done) begin
             walk_state_q <= job_take ? WalkStart : WalkIdle;
           end else if (!eop_wanted || eop_issued) begin
@@ -295,15 +264,13 @@ module esn_fetch_walker
           end else if (row_advance) begin
             walk_row_q <= walk_row_q + 1'b1;
             walk_y_q <= walk_y_q + row_step;
-            walk_window_row_q <= next_window_row;
-            row_entry_q <= next_entry;
+            walk_window_row_q <= walk_window_row_q + row_step;
           end
         end
         WalkTable: begin
           if (table_return) begin
             line_valid_q[fill_index_q[LineWidth-1:0]] <= 1'b1;
             line_tag_q[fill_index_q[LineWidth-1:0]] <= fill_index_q[4:LineWidth];
-            row_entry_q <= fill_entry;
             walk_state_q <= WalkRow;
           end
         end

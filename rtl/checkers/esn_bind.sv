@@ -386,11 +386,6 @@ module esn_bind;
       .tag_count_i(u_pair.u_tag_fifo.count_o),
       .weight_count_i(u_pair.u_weight_fifo.count_o),
       .job_count_i(u_pair.u_job_fifo.count_o),
-      .walker_window_row_i(u_walker.walk_window_row_q[6:0]),
-      .walker_line_valid_i(u_walker.line_valid_q),
-      .walker_line_tag_i(u_walker.line_tag_q),
-      .walker_lines_i(u_walker.line_q),
-      .walker_entry_i(u_walker.row_entry_q),
       .op_count_i(u_walker.op_count_q),
       .record_count_i(u_header.record_count_q)
   );

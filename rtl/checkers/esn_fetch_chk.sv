@@ -36,12 +36,6 @@ module esn_fetch_chk
     input logic                                               escape_pop_i,
     input col_vec_t                                           request_mask_i,
     input read_kind_e                                         request_kind_i,
-    // Row walker's table cache and its registered lookup of the current row
-    input logic          [           6:0]                     walker_window_row_i,
-    input logic          [TableLines-1:0]                     walker_line_valid_i,
-    input logic          [TableLines-1:0][               1:0] walker_line_tag_i,
-    input table_line_t   [TableLines-1:0]                     walker_lines_i,
-    input row_entry_t                                         walker_entry_i,
     // Queue occupancies, for the high-water marks printed at the end of the run
     input logic          [NumStreams-1:0][               5:0] desc_counts_i,
     input logic          [NumStreams-1:0][               5:0] private_counts_i,
@@ -65,30 +59,6 @@ module esn_fetch_chk
   read_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !fetch_sbuf_read_valid_o || fetch_sbuf_read_addr_o < sbuf_addr_t'(SbufBeats));
-
-  // The walker's registered row entry must match a lookup of its cache at the current row
-  logic [2:0] walker_line;
-  logic [1:0] walker_row;
-  logic walker_hit;
-  table_line_t walker_line_data;
-  row_entry_t walker_lookup;
-
-  assign walker_line = walker_window_row_i[4:2];
-  assign walker_row = walker_window_row_i[1:0];
-  assign walker_hit = walker_line_valid_i[walker_line] &&
-      walker_line_tag_i[walker_line] == walker_window_row_i[6:5];
-  assign walker_line_data = walker_lines_i[walker_line];
-  assign walker_lookup = '{
-          hit: walker_hit,
-          valid: walker_line_data.valid[walker_row],
-          offset: walker_line_data.offset[walker_row],
-          data_addr: ring_add(walker_line_data.offset[walker_row], BeatIndexWidth'(1))
-      };
-
-  walker_entry_matches_cache :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walker_entry_i.hit == walker_hit && (!walker_hit || walker_entry_i == walker_lookup))
-  else $error("walker entry %0h against cache lookup %0h", walker_entry_i, walker_lookup);
 
   // Items: at most two taken and not yet acknowledged, acknowledged in order
   logic [1:0] held_q;
