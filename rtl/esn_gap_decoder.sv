@@ -255,13 +255,11 @@ module esn_gap_decoder
 
   logic [7:0] ones;
   logic [5:0] span[Codewords+1];
-  logic [7:0] offset_sum[Codewords+1];
-  logic window_bound;
-  logic [Codewords:1] size_fits;
-  logic [Codewords:1] size_last;
+  logic [GroupWidth-1:0] group_limit;
   logic [GroupWidth-1:0] group_size;
   logic [OutCountWidth:0] out_free;
   logic [7:0] advance;
+  logic [7:0] next_left;
   logic group_issue;
   logic eop_issue;
   logic row_done;
@@ -276,41 +274,29 @@ module esn_gap_decoder
     end
   end
 
-  // Group size
-  // Every size from one to four is checked on its own, from flops, against the codewords left in
-  // the row, the beat window and the free stream FIFO entries. The sizes that pass form a prefix
-  // and the group takes the largest. The row's end and the window advance are picked with the
-  // same checks, so the descriptor queue's pop does not wait for a subtract behind the size.
-  assign window_bound = cur_beats_q >= 4'd2 && slot_count_q < SlotCountWidth'(2);
-
   always_comb begin
-    for (int i = 0; i <= Codewords; i++) begin
-      offset_sum[i] = 8'(cur_offset_q) + 8'(span[i]);
-    end
-    for (int i = 1; i <= Codewords; i++) begin
-      size_fits[i] = cur_valid_q && slot_count_q != '0 && cur_left_q >= 8'(i) &&
-          (!window_bound || offset_sum[i] <= 8'd128) && out_free >= (OutCountWidth + 1)'(i);
-    end
-    size_last = size_fits & ~(size_fits >> 1);
-  end
-
-  // size_last is one-hot or zero, so the size and the advance are ORed together
-  always_comb begin
-    group_size = '0;
-    advance = size_fits[1] ? '0 : offset_sum[0];
-    row_done = 1'b0;
-    for (int i = 1; i <= Codewords; i++) begin
-      if (size_last[i]) begin
-        group_size |= GroupWidth'(i);
-        advance |= offset_sum[i];
+    group_limit = (cur_left_q < 8'(Codewords)) ? GroupWidth'(cur_left_q) : GroupWidth'(Codewords);
+    group_size  = '0;
+    if (cur_valid_q && slot_count_q != '0) begin
+      if (cur_beats_q >= 4'd2 && slot_count_q < SlotCountWidth'(2)) begin
+        for (int i = 1; i <= Codewords; i++) begin
+          if (GroupWidth'(i) <= group_limit && 8'(cur_offset_q) + 8'(span[i]) <= 8'd128) begin
+            group_size = GroupWidth'(i);
+          end
+        end
+      end else begin
+        group_size = group_limit;
       end
-      if (size_fits[i] && cur_left_q == 8'(i)) begin
-        row_done = 1'b1;
-      end
+    end
+    if ((OutCountWidth + 1)'(group_size) > out_free) begin
+      group_size = GroupWidth'(out_free);
     end
   end
 
-  assign group_issue = size_fits[1];
+  assign group_issue = group_size != '0;
+  assign advance = 8'(cur_offset_q) + 8'(span[group_size]);
+  assign next_left = cur_left_q - 8'(group_size);
+  assign row_done = group_issue && next_left == '0;
 
   // A row that ends part way into a beat frees that beat as well
   assign beat_pops = group_issue ? 2'(advance[7]) + 2'(row_done && advance[6:0] != '0) : 2'd0;
@@ -348,7 +334,7 @@ module esn_gap_decoder
       cur_valid_q  <= !row_done;
       cur_first_q  <= 1'b0;
       cur_offset_q <= advance[6:0];
-      cur_left_q   <= cur_left_q - 8'(group_size);
+      cur_left_q   <= next_left;
       cur_beats_q  <= cur_beats_q - 4'(beat_pops);
     end
   end
