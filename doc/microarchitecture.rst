@@ -385,6 +385,14 @@ dropped with the rest of that channel's row and reported as a stream error.
 At the end of the pair every decoder pushes an ``end_of_pair`` entry. A
 column that is absent in the block header gives an empty stream.
 
+The stream FIFO and the launch form a loop that closes in one cycle. The
+launch reads the three heads and their valid bits, and its pop counts select
+the FIFO's next contents, which the decoder prepares for each of the four pop
+counts. The head valids have flops of their own (``head_valid_q``), loaded in
+the same way from values prepared for each pop count. Decoding them from the
+entry count (``out_count_q``) put that count's fanout to every entry select at
+the start of the loop, and a checker assertion compares the two in simulation.
+
 Per pair, the fetch unit also pushes one ``pair_tag_t`` to the launch and one
 ``pair_weights_t`` (the eight weight beats and the column valid bits) to the
 accumulator. After a context's last item it pushes a null pair: empty
@@ -965,6 +973,22 @@ costs a few multiplexers per instance. ``esn_wfetch`` still takes its group as
 a parameter and is mapped four times. The timing step reads the netlist flat,
 so every path between units is timed like any other, and it groups the
 failing endpoints by the units that hold their start and end points.
+
+Mapping each unit on its own costs time on nets of large fanout. ABC takes
+every input and flop output of the module it maps as arriving at the clock
+edge, and it buffers a net of large fanout as a chain of small buffers
+without knowing which loads are late. A flat run maps the whole path at once.
+The loop from a decoder's stream FIFO through the launch back to the
+decoder's pop crosses two kept modules on such nets. In
+``make timing-model-esn_group`` it failed by 55 ps, because ``out_count_q``
+reached the compare for the head valids through four buffers (about 210 ps)
+and ``pop_i`` reached the FIFO's entry selects through six more (about
+330 ps), while the flat ``esn_spu`` run had met it. With the head valids in
+flops of their own, ``make synth-esn_spu SYNTH_HIERARCHICAL=1`` (the SPU
+mapped unit by unit, as in the group) has no failing endpoint in the decoder
+or the launch. The loop's worst path there, from a head entry (``out_q``) of
+one decoder through the launch to the entries of another, has +264 ps. The
+group run itself has not been repeated with this change.
 
 ``esn_sensor`` carries the same four groups as ``esn_mem``, so its run does
 not map them again. ``make synth-esn_sensor`` first brings the ``esn_mem``
