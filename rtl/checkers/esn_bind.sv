@@ -424,6 +424,7 @@ module esn_bind;
       .beats_used_q   (beats_used_q),
       .out_count_q    (out_count_q),
       .reserved_q     (reserved_q),
+      .head_valid_o   (head_valid_o),
       .pop_i          (pop_i),
       .beat_pops      (beat_pops),
       .row_done       (row_done),
