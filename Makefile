@@ -25,16 +25,18 @@ TOP_LIST = @test -f rtl/$*.f || { echo "$@: file list rtl/$*.f not found"; exit 
 # Unit testbenches build with one compile job each, because several build at once
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl -Iinclude
-# Line coverage (with Verilator's branch points) and toggle coverage, on with COVERAGE=1. Only
-# the RTL is instrumented (dv/cover/coverage.vlt).
-COVERAGE ?=
-COVERAGE_FLAGS := --coverage-line --coverage-toggle dv/cover/coverage.vlt
-COVERAGE_DATA = $(abspath $(BUILD))/data
-DATA_DIR = $(if $(COVERAGE),$(COVERAGE_DATA))
-UNIT_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j 1
-ifneq ($(COVERAGE),)
-UNIT_VFLAGS += $(COVERAGE_FLAGS)
-endif
+# Every testbench is built with line coverage, which includes Verilator's branch points, unless
+# COVERAGE=0. COVERAGE_TOGGLE=1 adds toggle coverage. Only the RTL is instrumented
+# (dv/cover/coverage.vlt).
+COVERAGE ?= 1
+COVERAGE_TOGGLE ?=
+COVERAGE_ON := $(filter 1,$(COVERAGE))
+COVERAGE_FLAGS := --coverage-line $(if $(filter 1,$(COVERAGE_TOGGLE)),--coverage-toggle) \
+  dv/cover/coverage.vlt
+COVERAGE_BUILD = $(BUILD)/coverage
+COVERAGE_DATA = $(abspath $(COVERAGE_BUILD))/data
+DATA_DIR = $(if $(COVERAGE_ON),$(COVERAGE_DATA))
+UNIT_VFLAGS := $(filter-out -j $(JOBS),$(VFLAGS)) -j 1 $(if $(COVERAGE_ON),$(COVERAGE_FLAGS))
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Unit testbenches: dv/unit/<name>/tb_<name>.sv with a files.f beside it
@@ -44,21 +46,21 @@ UNIT_LOGS := $(BUILD)/unit/logs
 # Parts of the test target, the longest first; an included test list adds its own
 TEST_PARTS := test-top model-check unit
 
-.PHONY: all lint elab test unit mutants mutants-ci formal synth pnr clean coverage cover-report timing-model-esn_group timing-esn_mem timing-esn_sensor
+.PHONY: all lint elab test unit mutants mutants-ci formal synth pnr clean coverage cover-report FORCE timing-model-esn_group timing-esn_mem timing-esn_sensor
 
 # Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 -include dv/tb/sensor.mk
 
-# Each run writes its own data file, named after its testbench and test. The top-level builds
-# keep their optimization, because at -O0 the lists run several times slower.
-ifneq ($(COVERAGE),)
+# Each run writes its own data file, unit_<name>.dat for a unit testbench and <test>.dat for a
+# test of the lists. The top-level builds keep their optimization.
+ifneq ($(COVERAGE_ON),)
 TB_VFLAGS += $(COVERAGE_FLAGS)
 RUNFLAGS_PLAIN := $(RUNFLAGS)
 TB_RUNFLAGS_PLAIN := $(TB_RUNFLAGS)
 RUNFLAGS = $(RUNFLAGS_PLAIN) +verilator+coverage+file+$(COVERAGE_DATA)/unit_$*.dat
-TB_RUNFLAGS = $(TB_RUNFLAGS_PLAIN) +verilator+coverage+file+$(COVERAGE_DATA)/top_$*.dat
+TB_RUNFLAGS = $(TB_RUNFLAGS_PLAIN) +verilator+coverage+file+$(COVERAGE_DATA)/$*.dat
 endif
 
 all: lint elab test mutants-ci
@@ -111,11 +113,15 @@ unit:
 	[ -z "$$failures" ] || { echo "unit: failing:$$failures (logs in $(UNIT_LOGS))"; exit 1; }
 
 # Every part runs even if another fails, and each prints its own summary. The functional
-# cover points of the top-level tests that ran are summed after them.
+# cover points of the top-level tests that ran are summed after them, and then the code
+# coverage that the same runs wrote.
 test:
 	@mkdir -p $(BUILD)
+	@rm -rf $(COVERAGE_DATA)
 	@status=0; $(MAKE) --no-print-directory -k $(TEST_PARTS) || status=1; \
-	  $(MAKE) --no-print-directory cover-report || status=1; exit $$status
+	  $(MAKE) --no-print-directory cover-report || status=1; \
+	  $(if $(COVERAGE_ON),$(MAKE) --no-print-directory coverage || status=1, \
+	    echo "coverage: not measured (COVERAGE=$(COVERAGE))"); exit $$status
 
 COVER_TESTS ?= $(TB_TESTS) $(TB_SENSOR_TESTS)
 
@@ -123,29 +129,28 @@ cover-report:
 	$(PYTHON) dv/cover/cover_report.py --logs $(TB_LOGS) $(SENSOR_LOGS) --tests "$(COVER_TESTS)" \
 	  --points dv/cover/cover_points.tsv
 
-# make test with coverage on, in its own build folder, then the data merged and summarized per
-# RTL unit. A unit fails below COVERAGE_MIN percent of its lines or of its branches, unless the
-# lines are listed with their reasons in dv/cover/coverage_waivers.tsv. Every unit testbench
-# and every test of the lists must have written its data file. A failing test ends in $fatal,
-# which exits before Verilator writes the data, so the known failures are only noted.
+# Code coverage of the last make test: its data files merged and summarized per RTL unit. A unit
+# fails below COVERAGE_MIN percent of its lines or of its branches, counted without the lines
+# that dv/cover/coverage_waivers.tsv lists with their reasons. Every unit testbench and every
+# test of the lists must have written its data file. A failing test ends in $fatal, which
+# exits before Verilator writes the data, so the files of the known failures are only noted.
 COVERAGE_MIN ?= 90
-COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_KNOWN = $(addprefix top_,$(TB_KNOWN_FAIL) $(TB_SENSOR_KNOWN_FAIL))
-COVERAGE_EXPECT = $(filter-out $(COVERAGE_KNOWN),$(addprefix unit_,$(UNITS)) \
-  $(addprefix top_,$(TB_TESTS) $(TB_SENSOR_TESTS)))
-COVERAGE_MAKE = $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) COVERAGE=1
+COVERAGE_KNOWN = $(TB_KNOWN_FAIL) $(TB_SENSOR_KNOWN_FAIL)
+COVERAGE_EXPECT = $(addprefix unit_,$(UNITS)) \
+  $(filter-out $(COVERAGE_KNOWN),$(TB_TESTS) $(TB_SENSOR_TESTS))
 
-# The two top-level testbenches are built one after the other before the lists run, because
-# their conversions side by side with the unit builds once ran out of memory.
+# A testbench is built again when its flags change, for example with COVERAGE=0
+%/vflags: FORCE
+	@mkdir -p $(@D)
+	@echo '$(strip $(TB_VFLAGS))' | cmp -s - $@ || echo '$(strip $(TB_VFLAGS))' > $@
+
+FORCE:
+
 coverage:
-	@rm -rf $(COVERAGE_BUILD)/data && mkdir -p $(COVERAGE_BUILD)/data
-	@status=0; $(COVERAGE_MAKE) tb-build && $(COVERAGE_MAKE) sensor-build || status=1; \
-	  $(COVERAGE_MAKE) test || status=1; \
-	  $(PYTHON) dv/cover/coverage_summary.py --data $(COVERAGE_BUILD)/data \
-	    --expect $(COVERAGE_EXPECT) --known $(COVERAGE_KNOWN) --merged $(COVERAGE_BUILD)/merged.dat \
-	    --sources $(call top_files,esn_mem) $(call top_files,esn_sensor) \
-	    --waivers dv/cover/coverage_waivers.tsv --minimum $(COVERAGE_MIN) || status=1; \
-	  exit $$status
+	$(PYTHON) dv/cover/coverage_summary.py --data $(COVERAGE_DATA) --expect $(COVERAGE_EXPECT) \
+	  --known $(COVERAGE_KNOWN) --merged $(COVERAGE_BUILD)/merged.dat \
+	  --sources $(call top_files,esn_mem) $(call top_files,esn_sensor) \
+	  --waivers dv/cover/coverage_waivers.tsv --minimum $(COVERAGE_MIN)
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the sources
 # (MUTANTS=m01,m02 picks rows). mutants-ci takes the rows marked for CI. The script takes a

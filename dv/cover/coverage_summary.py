@@ -47,7 +47,7 @@ def shown(value):
     return "-" if value is None else f"{value:.1f}%"
 
 
-def read_waivers(path):
+def read_waivers(path, units):
     # Lines left out of a unit's count, each range with its reason
     waived = collections.defaultdict(set)
     if not path.exists():
@@ -58,7 +58,12 @@ def read_waivers(path):
         fields = line.split("\t")
         if len(fields) < 3 or not fields[2].strip():
             raise SystemExit(f"coverage: FAIL waiver without a reason: {line!r}")
-        waived[fields[0]] |= line_set(fields[1])
+        if fields[0] not in units:
+            raise SystemExit(f"coverage: FAIL waiver for a file outside the design: {line!r}")
+        try:
+            waived[fields[0]] |= line_set(fields[1])
+        except ValueError:
+            raise SystemExit(f"coverage: FAIL waiver with bad line numbers: {line!r}")
     return waived
 
 
@@ -74,6 +79,9 @@ def main():
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
     args = parser.parse_args()
+
+    units = [path for path in dict.fromkeys(args.sources) if path.endswith(".sv")]
+    waived = read_waivers(pathlib.Path(args.waivers), set(units))
 
     data = pathlib.Path(args.data)
     files = sorted(data.glob("*.dat"))
@@ -99,10 +107,12 @@ def main():
 
     # Branch and toggle points straight from the merged data. Verilator counts the arms of an
     # if or case with a body of their own as lines, and marks as branches the arms of a
-    # conditional operator and the empty arm of an if without an else.
-    waived = read_waivers(pathlib.Path(args.waivers))
-    toggles = collections.defaultdict(lambda: [0, 0])
-    branches = collections.defaultdict(lambda: [0, 0, set()])
+    # conditional operator and the empty arm of an if without an else. The annotated lines add
+    # up every instance of a module, so a branch or toggle point counts as hit when any
+    # instance hit it. Per instance, a parameter can make an arm unreachable (a pointer of a
+    # one-entry FIFO never wraps), which says nothing about the code.
+    toggle_hits = collections.defaultdict(dict)
+    branch_hits = collections.defaultdict(dict)
     line_points = collections.Counter()
     for line in merged.read_text(errors="replace").split("\n"):
         if not line.startswith("C "):
@@ -115,26 +125,20 @@ def main():
         name = fields.get("f", "")
         hit = int(match.group(2)) > 0
         kind = fields.get("t", "")
-        if kind == "toggle" or fields.get("page", "").startswith("v_toggle"):
-            toggles[name][0] += 1
-            toggles[name][1] += hit
-        elif kind == "branch" or fields.get("page", "").startswith("v_branch"):
-            number = int(fields.get("l", "0"))
-            if number in waived[name]:
-                continue
-            entry = branches[name]
-            entry[0] += 1
-            entry[1] += hit
-            if not hit:
-                entry[2].add(number)
-        elif kind == "line" or fields.get("page", "").startswith("v_line"):
+        page = fields.get("page", "")
+        point = (fields.get("l", "0"), fields.get("n", ""), fields.get("o", ""))
+        if kind == "toggle" or page.startswith("v_toggle"):
+            toggle_hits[name][point] = toggle_hits[name].get(point, False) or hit
+        elif kind == "branch" or page.startswith("v_branch"):
+            branch_hits[name][point] = branch_hits[name].get(point, False) or hit
+        elif kind == "line" or page.startswith("v_line"):
             line_points[name] += 1
 
-    units = [path for path in dict.fromkeys(args.sources) if path.endswith(".sv")]
     print(f"coverage: {len(files)} data files merged into {merged}")
-    print(f"{'unit':<28} {'lines':>6} {'hit':>6} {'excl':>5} {'line %':>7} {'branches':>8} "
+    print(f"{'unit':<32} {'lines':>6} {'hit':>6} {'waived':>6} {'line %':>7} {'branches':>8} "
           f"{'branch %':>8} {'toggles':>8} {'toggle %':>8}  uncovered lines; uncovered branches")
     failed = [f"no data file {name}.dat" for name in missing]
+    notes = []
     for unit in units:
         source = annotated / unit
         if not source.exists():
@@ -150,6 +154,8 @@ def main():
                     continue
                 if number in waived[unit]:
                     excluded += 1
+                    if match.group(1) != "%":
+                        notes.append(f"{unit} line {number} is waived but was hit")
                     continue
                 total += 1
                 if match.group(1) == "%":
@@ -159,26 +165,37 @@ def main():
         elif line_points[unit]:
             failed.append(f"{unit} has line points but no annotated source")
             continue
-        branch_total, branch_hit, branch_missed = branches.get(unit, [0, 0, set()])
-        toggle_total, toggle_hit = toggles.get(unit, [0, 0])
+        branch_total = branch_hit = 0
+        branch_missed = set()
+        for (number, _, _), reached in branch_hits.get(unit, {}).items():
+            if int(number) in waived[unit]:
+                continue
+            branch_total += 1
+            branch_hit += reached
+            if not reached:
+                branch_missed.add(int(number))
+        toggle_total = len(toggle_hits.get(unit, {}))
+        toggle_hit = sum(toggle_hits.get(unit, {}).values())
         line_percent = percent(hit, total)
         branch_percent = percent(branch_hit, branch_total)
         toggle_percent = percent(toggle_hit, toggle_total)
-        print(f"{unit:<28} {total or '-':>6} {hit if total else '-':>6} {excluded:>5} "
+        print(f"{unit:<32} {total or '-':>6} {hit if total else '-':>6} {excluded:>6} "
               f"{shown(line_percent):>7} {branch_total or '-':>8} {shown(branch_percent):>8} "
-              f"{toggle_total:>8} {shown(toggle_percent):>8}  {ranges(uncovered)}"
+              f"{toggle_total or '-':>8} {shown(toggle_percent):>8}  {ranges(uncovered)}"
               f"{'; ' + ranges(branch_missed) if branch_missed else ''}")
 
         # A unit with no line or branch point is wiring or a package. One with no point at all
         # was never simulated, unless it is a package.
         if total == 0 and branch_total == 0:
-            if toggle_total == 0 and not unit.endswith("_pkg.sv"):
+            if toggle_total == 0 and not excluded and not unit.endswith("_pkg.sv"):
                 failed.append(f"{unit} has no coverage data")
             continue
         if line_percent is not None and line_percent < args.minimum:
             failed.append(f"{unit} {line_percent:.1f}% of lines, below {args.minimum:g}%")
         if branch_percent is not None and branch_percent < args.minimum:
             failed.append(f"{unit} {branch_percent:.1f}% of branches, below {args.minimum:g}%")
+    for line in notes:
+        print(f"coverage: note: {line}")
     for line in failed:
         print(f"coverage: FAIL {line}")
     failed_units = {line.split()[0] for line in failed if line.startswith("rtl/")}

@@ -288,7 +288,7 @@ def run_one(row, build, limit, row_jobs=1):
     if row["status"] == "equivalent":
         return prove(row, source, work, limit), time.time() - start
     command = ["make", "-C", str(source), "BUILD=" + str(work / "build"), f"JOBS={row_jobs}",
-               row["test"]]
+               "COVERAGE=0", row["test"]]
     status = execute(command, work / "run.log", limit)
     if status is None:
         return "timeout", time.time() - start

@@ -143,7 +143,8 @@ $(SENSOR_MODEL_LIB): $(SENSOR_MODEL_OBJS)
 	rm -f $@
 	ar rcs $@ $^
 
-$(SENSOR_BIN): $(SENSOR_SRCS) $(TB_DIR)/esn_tb_apb.svh $(TB_DIR)/esn_tb_ports.svh $(TB_DIR)/esn_tb_header.svh $(SENSOR_RTL) $(SENSOR_MODEL_LIB)
+$(SENSOR_BIN): $(SENSOR_SRCS) $(TB_DIR)/esn_tb_apb.svh $(TB_DIR)/esn_tb_ports.svh $(TB_DIR)/esn_tb_header.svh $(SENSOR_RTL) $(SENSOR_MODEL_LIB) \
+  $(SENSOR_BUILD)/vflags
 	@test -f $(SENSOR_RTL_LIST) || { echo "sensor: $(SENSOR_RTL_LIST) is missing, esn_sensor cannot be built"; exit 1; }
 	@mkdir -p $(SENSOR_BUILD)
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(SENSOR_BUILD) -o tb_esn_sensor --top-module tb_esn_sensor \

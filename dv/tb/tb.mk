@@ -340,7 +340,8 @@ $(TB_BUILD)/libesn_model.a: $(TB_MODEL_OBJS)
 	rm -f $@
 	ar rcs $@ $^
 
-$(TB_BIN): $(TB_SRCS) $(TB_DIR)/esn_tb_apb.svh $(TB_DIR)/esn_tb_ports.svh $(TB_DIR)/esn_tb_header.svh $(TB_RTL) $(TB_MODEL_LIB)
+$(TB_BIN): $(TB_SRCS) $(TB_DIR)/esn_tb_apb.svh $(TB_DIR)/esn_tb_ports.svh $(TB_DIR)/esn_tb_header.svh $(TB_RTL) $(TB_MODEL_LIB) \
+  $(TB_BUILD)/vflags
 	@mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_BUILD) -o tb_esn_mem --top-module tb_esn_mem \
 	  $(TB_RTL) $(TB_SRCS) $(abspath $(TB_MODEL_LIB)) > $(TB_BUILD)/build.log 2>&1 \

@@ -8,6 +8,7 @@ module tb_commit;
   localparam int unsigned Seed = 32'h5EED_0003;
   localparam int unsigned WatchdogCycles = 1_000_000;
   localparam int unsigned NumTiles = 40;
+  localparam int unsigned ClearRounds = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,12 +31,13 @@ module tb_commit;
   commit_row_t row;
   ctx_job_t row_ctx;
   logic idle;
+  logic core_clear = 1'b0;
 
   esn_commit dut (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .group_index_i             (GroupIndexWidth'(GroupIndex)),
-      .core_all_clear_i          (1'b0),
+      .core_all_clear_i          (core_clear),
       .sched_all_ctx_i           (ctx_table),
       .mbuf_group_entry_valid_i  (entry_valid),
       .mbuf_group_entry_i        (entry),
@@ -60,6 +62,7 @@ module tb_commit;
   int errors = 0;
   longint cycle = 0;
   int unsigned ready_percent = 100;
+  int unsigned clears_busy = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -150,6 +153,8 @@ module tb_commit;
         end
       end
     end
+    // A core clear drops every row still owed, after the one popped in its own cycle
+    if (rst_n && core_clear) expected.delete();
   end
 
   task automatic load_tile(int tile_slot, int entries);
@@ -166,6 +171,46 @@ module tb_commit;
       @(posedge clk);
     end
     entry_valid <= 1'b0;
+  endtask
+
+  // Psum model and expected rows of one context
+  task automatic expect_context(int slot, int tile_slot, int entries);
+    ctx_job_t ctx;
+    ctx = ctx_table[slot];
+    for (int spu = 0; spu < SpusPerGroup; spu++) begin
+      for (int ordinal = 0; ordinal < entries; ordinal++) begin
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          unique case ($urandom_range(
+              3, 0
+          ))
+            0: psum_model[spu][slot][ordinal][lane] = 24'h7FFFF0 + 24'($urandom_range(15, 0));
+            1: psum_model[spu][slot][ordinal][lane] = 24'h800000 + 24'($urandom_range(15, 0));
+            default: psum_model[spu][slot][ordinal][lane] = 24'($urandom());
+          endcase
+        end
+      end
+    end
+    if (ctx.group_exists[GroupIndex]) begin
+      if (entries == 0) begin
+        expected.push_back('{1'b0, 1'b1, 1'b1, '0, 2'(slot)});
+      end
+      for (int ordinal = 0; ordinal < entries; ordinal++) begin
+        expect_t item;
+        item.has_row = 1'b1;
+        item.first = (ordinal == 0);
+        item.last = (ordinal == entries - 1);
+        item.slot = 2'(slot);
+        item.row.ordinal = 8'(ordinal);
+        item.row.row = tile_entries[tile_slot][ordinal].row;
+        item.row.col = tile_entries[tile_slot][ordinal].col;
+        item.row.lanes = tile_entries[tile_slot][ordinal].lanes;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          item.row.current[lane] = item.row.lanes[lane] ? saturate_sum(
+              psum_model[0][slot][ordinal][lane], psum_model[1][slot][ordinal][lane]) : '0;
+        end
+        expected.push_back(item);
+      end
+    end
   endtask
 
   // SEED moves the stimulus as well as the initial state, and seed 1 keeps the original stimulus
@@ -211,40 +256,7 @@ module tb_commit;
         end
         ctx.group_entries[GroupIndex] = 9'(entries);
         ctx_table[slot] = ctx;
-        for (int spu = 0; spu < SpusPerGroup; spu++) begin
-          for (int ordinal = 0; ordinal < entries; ordinal++) begin
-            for (int lane = 0; lane < NumLanes; lane++) begin
-              unique case ($urandom_range(
-                  3, 0
-              ))
-                0: psum_model[spu][slot][ordinal][lane] = 24'h7FFFF0 + 24'($urandom_range(15, 0));
-                1: psum_model[spu][slot][ordinal][lane] = 24'h800000 + 24'($urandom_range(15, 0));
-                default: psum_model[spu][slot][ordinal][lane] = 24'($urandom());
-              endcase
-            end
-          end
-        end
-        if (ctx.group_exists[GroupIndex]) begin
-          if (entries == 0) begin
-            expected.push_back('{1'b0, 1'b1, 1'b1, '0, 2'(slot)});
-          end
-          for (int ordinal = 0; ordinal < entries; ordinal++) begin
-            expect_t item;
-            item.has_row = 1'b1;
-            item.first = (ordinal == 0);
-            item.last = (ordinal == entries - 1);
-            item.slot = 2'(slot);
-            item.row.ordinal = 8'(ordinal);
-            item.row.row = tile_entries[tile_slot][ordinal].row;
-            item.row.col = tile_entries[tile_slot][ordinal].col;
-            item.row.lanes = tile_entries[tile_slot][ordinal].lanes;
-            for (int lane = 0; lane < NumLanes; lane++) begin
-              item.row.current[lane] = item.row.lanes[lane] ? saturate_sum(
-                  psum_model[0][slot][ordinal][lane], psum_model[1][slot][ordinal][lane]) : '0;
-            end
-            expected.push_back(item);
-          end
-        end
+        expect_context(slot, tile_slot, entries);
         if (!back_to_back) begin
           repeat ($urandom_range(3, 1)) @(posedge clk);
           offer_valid <= 1'b1;
@@ -267,9 +279,60 @@ module tb_commit;
     offer_valid <= 1'b0;
     repeat (10) @(posedge clk);
     if (!idle) fail("commit not idle at the end");
+
+    // Core clear during a commit, then the same context again from its first ordinal
+    for (int round = 0; round < ClearRounds; round++) begin
+      int tile_slot;
+      int entries;
+      int wait_cycles;
+      ctx_job_t ctx;
+      tile_slot = round % 2;
+      entries   = $urandom_range(60, 8);
+      load_tile(tile_slot, entries);
+      ctx = '0;
+      ctx.tile_slot = 1'(tile_slot);
+      ctx.group_exists[GroupIndex] = 1'b1;
+      ctx.group_entries[GroupIndex] = 9'(entries);
+      ctx_table[slot] = ctx;
+      expect_context(slot, tile_slot, entries);
+      ready_percent = $urandom_range(40, 5);
+      offer_slot  <= 2'(slot);
+      offer_valid <= 1'b1;
+      wait_cycles = $urandom_range(entries, 1);
+      for (int step = 0; step < wait_cycles && !done; step++) @(posedge clk);
+      if (done) begin
+        offer_valid <= 1'b0;
+        @(posedge clk);
+      end
+      clears_busy += int'(!idle);
+
+      // The scheduler's offer goes away in the cycle after the clear, as the scheduler is
+      // cleared too
+      core_clear <= 1'b1;
+      @(posedge clk);
+      core_clear  <= 1'b0;
+      offer_valid <= 1'b0;
+      @(negedge clk);
+      if (!idle || row_valid_out || spu_valid || done) fail("commit not idle after a core clear");
+      if (expected.size() != 0) fail("rows still expected after a core clear");
+
+      expect_context(slot, tile_slot, entries);
+      @(posedge clk);
+      offer_valid <= 1'b1;
+      do @(posedge clk); while (!done);
+      offer_valid <= 1'b0;
+      if (expected.size() != 0) fail("commit after a core clear done before its rows");
+      slot = (slot + 1) % NumContexts;
+      contexts++;
+    end
+    repeat (10) @(posedge clk);
+    if (!idle) fail("commit not idle after the clear rounds");
+    if (clears_busy == 0) fail("no core clear landed during a commit");
+
     if (errors == 0) begin
-      $display("PASS tb_commit: %0d contexts, %0d psum reads, seed %0d, %0d cycles", contexts,
-               reads_seen, seed, cycle);
+      $display(
+          "PASS tb_commit: %0d contexts, %0d psum reads, %0d clears in a commit, seed %0d, %0d cycles",
+          contexts, reads_seen, clears_busy, seed, cycle);
       $finish;
     end else begin
       $display("FAIL tb_commit: %0d errors", errors);

@@ -36,6 +36,7 @@ module tb_dma;
   logic core_all_clear = 1'b0;
   logic flush = 1'b0;
   logic flush_before = 1'b0;
+  logic [NumReadClients-1:0] read_held = '0;
   longint unsigned cycle = 0;
   int unsigned errors = 0;
 
@@ -45,6 +46,8 @@ module tb_dma;
   logic dma_seq_error;
   logic dma_seq_error_write;
   addr_t dma_seq_error_addr;
+  logic dma_seq_held_error;
+  addr_t dma_seq_held_error_addr;
   logic [NumReadClients-1:0] rd_req_valid;
   logic [NumReadClients-1:0] rd_req_ready;
   dma_req_t [NumReadClients-1:0] rd_req;
@@ -95,9 +98,9 @@ module tb_dma;
       .dma_seq_error_o              (dma_seq_error),
       .dma_seq_error_write_o        (dma_seq_error_write),
       .dma_seq_error_addr_o         (dma_seq_error_addr),
-      .seq_dma_read_held_i          ('0),
-      .dma_seq_held_error_o         (),
-      .dma_seq_held_error_addr_o    (),
+      .seq_dma_read_held_i          (read_held),
+      .dma_seq_held_error_o         (dma_seq_held_error),
+      .dma_seq_held_error_addr_o    (dma_seq_held_error_addr),
       .client_dma_read_req_valid_i  (rd_req_valid),
       .dma_client_read_req_ready_o  (rd_req_ready),
       .client_dma_read_req_i        (rd_req),
@@ -201,6 +204,12 @@ module tb_dma;
   wbeat_t w_held;
   logic [31:0] b_addr_presented;
   longint unsigned error_response_cycle;
+  logic [31:0] first_free_error_addr;
+  logic first_free_error_seen;
+  logic [31:0] held_errors_due[$];
+  longint unsigned held_error_cycles[$];
+  int unsigned held_error_pulses = 0;
+  int unsigned held_pulses_total = 0;
   logic require_writes = 1'b1;
 
   // Expected write bytes: value and whether the byte must have been written
@@ -356,6 +365,18 @@ module tb_dma;
           first_read_error_seen = 1'b1;
           first_read_error_addr = ar_queue[0].addr;
           error_response_cycle  = cycle;
+        end
+        // An error beat of a held client is owed as a held error, the first one of any other
+        // client as the reported error
+        if (rresp[1]) begin
+          if (read_held[(ar_queue[0].addr>>24)-1]) begin
+            held_errors_due.push_back(ar_queue[0].addr);
+            held_error_cycles.push_back(cycle);
+          end else if (!first_free_error_seen) begin
+            first_free_error_seen = 1'b1;
+            first_free_error_addr = ar_queue[0].addr;
+            error_response_cycle  = cycle;
+          end
         end
         if (r_beat == ar_queue[0].last_beat) begin
           int unsigned client;
@@ -611,6 +632,19 @@ module tb_dma;
         error_addr_seen  = dma_seq_error_addr;
         if (cycle - error_response_cycle > 4) fail("error pulse late");
       end
+      if (dma_seq_held_error) begin
+        held_error_pulses++;
+        if (held_errors_due.size() == 0) begin
+          fail("held error without an error beat of a held client");
+        end else begin
+          if (dma_seq_held_error_addr != held_errors_due[0])
+            fail($sformatf(
+                 "held error addr %h, expected %h", dma_seq_held_error_addr, held_errors_due[0]));
+          if (cycle - held_error_cycles[0] > 4) fail("held error pulse late");
+          void'(held_errors_due.pop_front());
+          void'(held_error_cycles.pop_front());
+        end
+      end
     end
   end
 
@@ -682,6 +716,10 @@ module tb_dma;
     write_error_burst2 = 0;
     r_beats_returned = 0;
     b_returned = 0;
+    first_free_error_seen = 1'b0;
+    held_errors_due.delete();
+    held_error_cycles.delete();
+    held_error_pulses = 0;
   endtask
 
   task automatic check_error(string phase, logic expect_write);
@@ -809,6 +847,36 @@ module tb_dma;
     flush_and_clear("write error");
     check_error("write error", 1'b1);
 
+    // Read errors while the reads of every client, then of all clients but one, are held for
+    // the next layer. A held client's error goes to the held output only, once per error beat.
+    for (int round = 0; round < 2; round++) begin
+      reset_error_tracking();
+      read_held = round == 0 ? '1 : ~(NumReadClients'(1) << urange(0, NumReadClients - 1));
+      read_error_beat = urange(30, 300);
+      read_error_beat2 = read_error_beat + urange(5, 60);
+      start_traffic(20, 8);
+      while (r_beats_returned < read_error_beat2 && !(clients_done() && slave_empty()))
+      @(posedge clk);
+      repeat (10) @(posedge clk);
+      if (held_errors_due.size() != 0)
+        fail($sformatf("held reads: %0d error beats without a held error", held_errors_due.size()));
+      if (round == 0 && held_error_pulses == 0) fail("held reads: no error beat was returned");
+      if (first_free_error_seen) begin
+        if (error_pulses != 1 || error_write_seen || error_addr_seen != first_free_error_addr)
+          fail($sformatf(
+               "held reads: %0d error pulses, addr %h, expected one at %h",
+               error_pulses,
+               error_addr_seen,
+               first_free_error_addr
+               ));
+      end else if (error_pulses != 0) begin
+        fail("held reads: error reported for a held client");
+      end
+      held_pulses_total += held_error_pulses;
+      flush_and_clear("held read error");
+      read_held = '0;
+    end
+
     // Flushes in mid-traffic without errors
     reset_error_tracking();
     for (int round = 0; round < 4; round++) begin
@@ -822,11 +890,12 @@ module tb_dma;
     require_writes = 1'b1;
     start_traffic(25, 12);
     wait_until_done("after flush");
-    if (error_pulses != 0) fail("error pulse without an injected error");
+    if (error_pulses != 0 || held_error_pulses != 0) fail("error pulse without an injected error");
     check_memory("final");
 
     if (errors == 0) begin
-      $display("PASS tb_dma: seed %0d, %0d cycles", seed, cycle);
+      $display("PASS tb_dma: seed %0d, %0d cycles, %0d held read errors", seed, cycle,
+               held_pulses_total);
       $finish;
     end else begin
       $display("FAIL tb_dma: %0d errors", errors);

@@ -8,7 +8,7 @@ module tb_encoder;
   localparam int unsigned GroupIndex = 2;
   localparam int unsigned Seed = 32'h5EED_0002;
   localparam int unsigned WatchdogCycles = 4_000_000;
-  localparam int unsigned NumLayers = 67;
+  localparam int unsigned NumLayers = 72;
   localparam int unsigned NumChannels = 16;
 
   logic clk = 1'b0;
@@ -152,6 +152,7 @@ module tb_encoder;
   task automatic build_layer(int layer);
     int unsigned density;
     int unsigned retain;
+    logic last_column_only;
     int widths[14] = '{1, 2, 5, 8, 16, 31, 32, 33, 48, 64, 65, 100, 127, 128};
     int densities[7] = '{0, 1, 5, 10, 30, 60, 100};
     width = (layer < 14) ? widths[layer] : widths[$urandom_range(13, 0)];
@@ -182,6 +183,16 @@ module tb_encoder;
       density = 10;
       retain = 50;
     end
+    // Every other row keeps only its last column, so that a lone spike there is a gap of 127,
+    // which takes EXT codewords at every width from 3 to 7 (the only gap that does at 7)
+    last_column_only = (layer >= 67);
+    if (last_column_only) begin
+      width = 128;
+      code_width = layer - 64;
+      height = $urandom_range(8, 4);
+      density = 60;
+      retain = 50;
+    end
     cfg = '0;
     cfg.out_width = 8'(width);
     cfg.out_height = 8'(height);
@@ -204,6 +215,7 @@ module tb_encoder;
           retained[row] = '0;
           for (int col = 0; col < width; col++) begin
             retained[row][col] = ($urandom_range(99, 0) < retain);
+            if (last_column_only && row % 2 == 0) retained[row][col] = (col == width - 1);
             entries += int'(retained[row][col]);
           end
         end
@@ -405,6 +417,7 @@ module tb_encoder;
               bit_position += code_width;
               if (value == (1 << code_width) - 1) begin
                 position += value;
+                ext_codewords[code_width]++;
               end else begin
                 if (position + value < width) decoded[channel][position+value] = 1'b1;
                 else fail($sformatf("layer %0d row %0d: decoded spike beyond the row", layer, row));
@@ -432,6 +445,7 @@ module tb_encoder;
   endtask
 
   int unsigned seed;
+  int unsigned ext_codewords[MaxCodeWidth+1];
 
   initial begin
     longint start;
@@ -474,6 +488,13 @@ module tb_encoder;
       while (!(idle && sink.pending.size() == 0)) @(posedge clk);
       repeat (5) @(posedge clk);
       check_layer(layer);
+    end
+    // Every codeword width below 8 must have written EXT codewords, since each has its own EXT
+    // count, and a 128-column row has no gap of 255 for width 8
+    for (int code = 3; code < MaxCodeWidth; code++) begin
+      $display("tb_encoder: %0d EXT codewords of width %0d", ext_codewords[code], code);
+      if (ext_codewords[code] == 0)
+        fail($sformatf("no EXT codeword of width %0d was written", code));
     end
     if (errors == 0) begin
       $display("PASS tb_encoder: %0d layers, seed %0d, %0d cycles", NumLayers, seed, cycle);

@@ -1,10 +1,12 @@
-// FIFO unit test: random push, pop and clear against a queue model, for several depths
+// FIFO unit test: random push, pop and clear against a queue model, for several depths of the
+// flop FIFO and of the register-file FIFO
 module tb_fifo;
 
   localparam int unsigned Seed = 32'h0F1F_0001;
   localparam int unsigned Cycles = 200_000;
-  localparam int unsigned NumFifos = 4;
-  localparam int unsigned Depths[NumFifos] = '{1, 2, 3, 8};
+  localparam int unsigned NumFifos = 7;
+  localparam int unsigned Depths[NumFifos] = '{1, 2, 3, 8, 4, 7, 34};
+  localparam bit InRam[NumFifos] = '{0, 0, 0, 0, 1, 1, 1};
 
   typedef struct packed {
     logic       last;
@@ -21,35 +23,54 @@ module tb_fifo;
   logic [NumFifos-1:0] valid;
   entry_t [NumFifos-1:0] head;
   logic [NumFifos-1:0] full;
-  logic [NumFifos-1:0][3:0] count;
+  logic [NumFifos-1:0][5:0] count;
 
   int unsigned errors;
   int unsigned pushes[NumFifos];
   int unsigned fulls[NumFifos];
   int unsigned both[NumFifos];
+  int unsigned early_fulls[NumFifos];
   entry_t model[NumFifos][$];
 
   for (genvar f = 0; f < NumFifos; f++) begin : g_fifo
     localparam int unsigned CountWidth = $clog2(Depths[f] + 1);
     logic [CountWidth-1:0] fifo_count;
 
-    esn_fifo #(
-        .entry_t(entry_t),
-        .Depth  (Depths[f])
-    ) dut (
-        .clk_i      (clk),
-        .rst_ni     (rst_n),
-        .clear_i    (clear),
-        .push_i     (push[f]),
-        .push_data_i(push_data[f]),
-        .pop_i      (pop[f]),
-        .valid_o    (valid[f]),
-        .head_o     (head[f]),
-        .full_o     (full[f]),
-        .count_o    (fifo_count)
-    );
+    if (InRam[f]) begin : g_ram
+      esn_fifo_ram #(
+          .entry_t(entry_t),
+          .Depth  (Depths[f])
+      ) dut (
+          .clk_i      (clk),
+          .rst_ni     (rst_n),
+          .clear_i    (clear),
+          .push_i     (push[f]),
+          .push_data_i(push_data[f]),
+          .pop_i      (pop[f]),
+          .valid_o    (valid[f]),
+          .head_o     (head[f]),
+          .full_o     (full[f]),
+          .count_o    (fifo_count)
+      );
+    end else begin : g_flop
+      esn_fifo #(
+          .entry_t(entry_t),
+          .Depth  (Depths[f])
+      ) dut (
+          .clk_i      (clk),
+          .rst_ni     (rst_n),
+          .clear_i    (clear),
+          .push_i     (push[f]),
+          .push_data_i(push_data[f]),
+          .pop_i      (pop[f]),
+          .valid_o    (valid[f]),
+          .head_o     (head[f]),
+          .full_o     (full[f]),
+          .count_o    (fifo_count)
+      );
+    end
 
-    assign count[f] = 4'(fifo_count);
+    assign count[f] = 6'(fifo_count);
   end
 
   esn_bind u_bind ();
@@ -105,8 +126,15 @@ module tb_fifo;
       end
     end
     if (errors == 0) begin
-      $display("PASS tb_fifo: %0d cycles, depths 1, 2, 3 and 8, %0d pushes to the deepest", Cycles,
-               pushes[NumFifos-1]);
+      $display(
+          "PASS tb_fifo: %0d cycles, flop depths 1, 2, 3 and 8, register-file depths 4, 7 and 34",
+          Cycles);
+      for (int f = 0; f < NumFifos; f++) begin
+        string kind;
+        kind = InRam[f] ? "register-file" : "flop";
+        $display("tb_fifo: %s depth %0d: %0d pushes, %0d full cycles, %0d of them early", kind,
+                 Depths[f], pushes[f], fulls[f], early_fulls[f]);
+      end
       $finish;
     end else begin
       $display("FAIL tb_fifo: %0d errors", errors);
@@ -118,8 +146,11 @@ module tb_fifo;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int f = 0; f < NumFifos; f++) begin
+        // The register-file FIFO may show full while its last read is on the way to its two
+        // flop entries, so up to two entries early
         if (valid[f] != (model[f].size() != 0) || 32'(count[f]) != model[f].size() ||
-            full[f] != (model[f].size() == Depths[f])) begin
+            (model[f].size() == Depths[f] && !full[f]) ||
+            (full[f] && model[f].size() + (InRam[f] ? 2 : 0) < Depths[f])) begin
           $display("FAIL tb_fifo: depth %0d shows count %0d valid %0b full %0b, model holds %0d",
                    Depths[f], count[f], valid[f], full[f], model[f].size());
           errors++;
@@ -128,6 +159,7 @@ module tb_fifo;
                    model[f][0]);
           errors++;
         end
+        early_fulls[f] += int'(full[f] && model[f].size() < Depths[f]);
         if (clear) begin
           model[f].delete();
         end else begin
