@@ -139,10 +139,13 @@ COVERAGE_KNOWN = $(TB_KNOWN_FAIL) $(TB_SENSOR_KNOWN_FAIL)
 COVERAGE_EXPECT = $(addprefix unit_,$(UNITS)) \
   $(filter-out $(COVERAGE_KNOWN),$(TB_TESTS) $(TB_SENSOR_TESTS))
 
-# A testbench is built again when its flags change, for example with COVERAGE=0
+# A testbench is built again when its flags change, for example with COVERAGE=0, but not for
+# another JOBS
+TB_VFLAGS_KEPT = $(strip $(filter-out -j $(JOBS),$(TB_VFLAGS)))
+
 %/vflags: FORCE
 	@mkdir -p $(@D)
-	@echo '$(strip $(TB_VFLAGS))' | cmp -s - $@ || echo '$(strip $(TB_VFLAGS))' > $@
+	@echo '$(TB_VFLAGS_KEPT)' | cmp -s - $@ || echo '$(TB_VFLAGS_KEPT)' > $@
 
 FORCE:
 

@@ -9,7 +9,9 @@ import subprocess
 import sys
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-ANNOTATED = re.compile(r"^([ %])(\d{6}) ")
+# Code that Verilator gives line or branch points
+PROCEDURAL = re.compile(r"\balways|\binitial\b|\bif\b|\bcase\b|\?")
+ANNOTATED = re.compile(r"^([ %])(\d{6,}) ")
 
 
 def keys(text):
@@ -45,6 +47,11 @@ def percent(hit, total):
 
 def shown(value):
     return "-" if value is None else f"{value:.1f}%"
+
+
+def wiring_only(path):
+    text = re.sub(r"//.*", "", pathlib.Path(path).read_text(errors="replace"))
+    return not PROCEDURAL.search(re.sub(r"/\*.*?\*/", "", text, flags=re.S))
 
 
 def read_waivers(path, units):
@@ -184,10 +191,11 @@ def main():
               f"{toggle_total or '-':>8} {shown(toggle_percent):>8}  {ranges(uncovered)}"
               f"{'; ' + ranges(branch_missed) if branch_missed else ''}")
 
-        # A unit with no line or branch point is wiring or a package. One with no point at all
-        # was never simulated, unless it is a package.
+        # A package, whose functions Verilator does not instrument, and a module of wires and
+        # instances have no line or branch point. Any other unit without them was never
+        # simulated.
         if total == 0 and branch_total == 0:
-            if toggle_total == 0 and not excluded and not unit.endswith("_pkg.sv"):
+            if not excluded and not unit.endswith("_pkg.sv") and not wiring_only(unit):
                 failed.append(f"{unit} has no coverage data")
             continue
         if line_percent is not None and line_percent < args.minimum:
