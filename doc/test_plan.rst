@@ -1331,88 +1331,122 @@ All four rows are in CI.
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``make test`` again with
-Verilator line and toggle coverage into ``build/coverage``, runs the unit
-benches and both top-level lists, lets each run write its own data file,
-merges them with ``verilator_coverage`` and prints one line per RTL unit:
-instrumented lines, lines hit, line and toggle percentages and the numbers
-of the lines left uncovered (``dv/cover/coverage_summary.py``). A unit
-below 90% of its lines fails the target. Lines may be left out of a unit's
-count only through ``dv/cover/coverage_waivers.tsv``, each range with its
-reason. Verilator's ``get_coverage()`` returns 0, so the summary reads the
-data files. Coverage is not part of the test command and does not run in
-CI.
+Code coverage comes from the runs of ``make test`` itself. Every unit
+testbench and both top-level testbenches are built with Verilator's line
+coverage (``--coverage-line``), which also gives the branch points, and
+only the RTL is instrumented (``dv/cover/coverage.vlt`` leaves out the
+testbenches and the checkers). The top-level builds keep their ``-O1``.
+Each run writes its own data file into ``build/coverage/data``,
+``unit_<name>.dat`` for a unit testbench and ``<test>.dat`` for a test of
+the lists. ``make test`` empties that folder first, and after its parts and
+the cover point report it runs ``make coverage``, which merges the files
+with ``verilator_coverage`` and prints one line per RTL unit of both tops
+(``dv/cover/coverage_summary.py``): lines, lines hit, waived lines, line
+and branch percentages and the numbers of the lines and branches left
+uncovered.
 
-The top-level testbenches with coverage are large: the ``esn_mem`` build
-writes 234 MB of C++ in 785 files, against 97 MB without coverage. The
-first run of the target built both of them at once beside the unit
-testbenches and ran out of memory in Verilator's conversion. The target now
-builds ``tb_esn_mem`` and then ``tb_esn_sensor`` before any list runs,
-compiles their C++ at ``-O0`` (``OPT_FAST`` and ``OPT_GLOBAL``), and leaves
-the testbench and checker sources out of the instrumentation
-(``dv/cover/coverage.vlt``), so only RTL lines and signals are counted. In
-the run below, on a machine shared with six other jobs, Verilator's
-conversion needed 1.8 GB for each top. The ``esn_mem`` build took 40
-minutes (8.5 of them in the conversion) and the ``esn_sensor`` build 38
-minutes, most of it compiling the coverage point tables, which are
-unoptimized code at any level. Unoptimized evaluation code also runs the
-tests several times slower than the builds of ``make test``.
+A unit fails below 90% of its lines or of its branches. Every unit
+testbench and every test of both lists must have written its data file,
+and a missing one fails the target. A failing test ends in ``$fatal``,
+which exits before Verilator writes the data, so the file of a known
+failure (``perf_target``) is only noted. ``make coverage`` can be run again
+on the data of the last ``make test``, for example after a change of the
+waivers. ``COVERAGE=0`` builds the testbenches without coverage and skips
+the summary, and the mutant rows are built that way. A top-level testbench
+keeps its build flags in ``vflags`` beside it and is built again when they
+change, other than ``JOBS``.
 
-The one full run started in this state did not finish in the time it had.
-Both builds completed, and the lists then ran with ``JOBS=2`` at about
-3.5 minutes for ``top_smoke`` on the loaded machine, so the whole of
-``make test`` would take several hours there. When it was stopped, the data
-came from 5 of the 57 ``esn_mem`` tests (``top_smoke``, ``top_regs``,
-``top_shapes``, ``top_k1``, ``top_k3``), from no ``esn_sensor`` test and
-from the ``accum``, ``binner``, ``commit``, ``dma``, ``encoder`` and
-``fifo`` unit runs. Merged and summarized by ``coverage_summary.py``, 35
-units reached 90% of their lines, ``esn_sensor`` had no data, and these 20
-were below:
+How the summary counts
+~~~~~~~~~~~~~~~~~~~~~~
 
-===========================  =====  ======  ========  ==============================
-Unit                         Lines  Line %  Toggle %  Lines left uncovered
-===========================  =====  ======  ========  ==============================
-``esn_fifo_ram``             18     66.7    99.4      79-84
-``esn_dir_prefetch``         35     65.7    98.0      120-131
-``esn_sbuf_check``           64     81.2    97.1      140-142, 163, 172-173, 201-206
-``esn_sbuf_loader``          139    74.8    94.9      229-232, 267-271, 303-304,
-                                                      331-333, 369-376, 417-422,
-                                                      476-477, 511-513, 536-537
-``esn_sbuf_ring``            57     87.7    95.7      73-75, 142, 170-171, 193
-``esn_sbuf``                 18     77.8    98.2      219-222
-``esn_mbuf``                 135    82.2    94.8      84-87, 110, 223-224, 262-264,
-                                                      361-373, 457
-``esn_wfetch``               55     80.0    69.9      81, 89, 176, 194-196, 223-224,
-                                                      276-277, 302
-``esn_sched``                46     80.4    99.3      58-59, 87-88, 114-116, 131-132
-``esn_gap_decoder``          93     74.2    98.7      191-194, 228-229, 317-324,
-                                                      368, 418, 456, 489-490, 509,
-                                                      586-587, 612-613
-``esn_fetch_pair``           95     74.7    88.2      166-185, 270, 289, 309-310
-``esn_fetch_walker``         92     84.8    98.3      160-161, 197-203, 257, 285-288
-``esn_fetch_dispatch``       83     79.5    97.5      143-152, 252-253, 327-331
-``esn_fetch``                26     84.6    88.2      285-287, 316
-``esn_mask_filter``          103    79.6    97.2      69-71, 107-110, 134, 248-250,
-                                                      272-275, 307-308, 373-374,
-                                                      412-413
-``esn_spu``                  13     76.9    91.4      184-186
-``esn_commit``               53     86.8    83.7      156, 165-166, 196-199
-``esn_membrane_writer``      28     71.4    97.3      92-94, 133-136, 163
-``esn_neuron``               107    89.7    86.7      225, 279-281, 405, 461-463,
-                                                      472, 478, 486
-``esn_gap_row_encoder``      94     85.1    96.6      74-76, 78-80, 82-84, 86-88,
-                                                      90-91
-===========================  =====  ======  ========  ==============================
+Lines come from the annotated sources that ``verilator_coverage`` writes,
+which add up the counts of every instance of a module, and a line with a
+count of one or more is covered. Verilator counts the arms of an ``if`` or
+``case`` that have a body of their own as lines, and gives branch points to
+the arms of a conditional operator and to the empty arm of an ``if``
+without an ``else``. A branch point counts as hit when any instance of its
+module hit it, like the lines. Counted per instance, a parameter can make
+an arm unreachable (the pointer of a one-entry FIFO never wraps), and a
+unit testbench that holds a unit inside a larger one (the fetch unit inside
+``tb_spu``) may never reach arms that the unit's own testbench reaches. With
+that count the unit testbenches alone gave ``esn_fetch`` 87.5% and
+``esn_fifo_ram`` 82.5% of their branches. Counted per module, both are at
+100%.
 
-These figures are a floor, because most tests that reach these units had not
-run. Some of the lines are known to need particular tests: the core clear of
-``esn_mask_filter`` (69 to 71) and ``esn_commit`` (165 and 166) only the
-abort, error and reset tests reach, line 156 of ``esn_commit`` is the
-default branch of its state decode, which no state reaches, and lines 74 to
-91 of ``esn_gap_row_encoder`` are the EXT-count cases of codeword widths 3
-to 7, which ``top_code_widths`` and ``top_ext_chains`` run. The other lines
-are not yet explained one by one, and ``dv/cover/coverage_waivers.tsv``
-holds no exclusion. That needs a complete run of ``make coverage``.
+Packages carry no points, because Verilator does not instrument their
+functions (``sat_add24`` of ``esn_pkg``, for example), and neither do
+modules of wires and instances (``esn_group``, ``esn_mem``,
+``esn_sensor``). Any other unit without a point fails as never simulated.
+
+Toggle coverage is off by default (``COVERAGE_TOGGLE=1`` adds it), because
+of its cost below: each ``esn_mem`` test writes a 17.8 MB data file with
+toggle points against 0.5 MB without, and the line and branch counts do not
+depend on it.
+
+Waivers
+~~~~~~~
+
+``dv/cover/coverage_waivers.tsv`` lists line ranges per file, each with its
+reason. A waived line leaves the unit's line and branch counts, and the
+summary notes a waived line that was hit.
+
+============================  =============  ==========================================
+File                          Lines          Reason
+============================  =============  ==========================================
+``esn_commit.sv``             156            The ``default`` arm of the state decode.
+                                             The state has two bits and all four values
+                                             are arms, so no state reaches it.
+``esn_gap_row_encoder.sv``    74 to 91       The arms of ``ext_count``. Verilator 5.052
+                                             does not count an arm of a ``case`` in a
+                                             function that ends in ``return``.
+============================  =============  ==========================================
+
+The second one is a tool effect, not unreachable code.
+``dv/tests/cases/cover_return_in_case.sv`` shows it on a small example: a
+function that returns from each arm of its ``case`` keeps every arm at a
+count of 0 over sixteen calls with every value, and the same ``case``
+assigning a result counts each arm. ``tb_encoder`` runs codeword widths 3
+to 8, decodes every packet it reads back against its own encoder, and fails
+unless it decoded EXT codewords of each width from 3 to 7. Its layers 67 to
+71 make sure of that: every other row keeps only its last column, so a
+lone spike there is a gap of 127, which takes an EXT codeword at every
+width up to 7 (the only gap that does at width 7).
+
+Directed cases for coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four unit testbenches gained cases for lines and branches that no unit
+test reached. Each checks against the testbench's own model.
+
+================  ===========================================================
+Testbench         Case
+================  ===========================================================
+``tb_fifo``       ``esn_fifo_ram`` at depths 4, 7 and 34 beside the flop
+                  FIFOs, with the same random push, pop and clear and the same
+                  queue model. Full must show with ``Depth`` entries and may
+                  show up to two entries early, while the register file's
+                  last read is on the way to the flop entries.
+``tb_dma``        Read errors while the reads of every client, and then of all
+                  clients but one, are held for the next layer
+                  (``seq_dma_read_held_i``). Every error beat of a held client
+                  must give one held error pulse with its burst address within
+                  four cycles and no reported error, and the first error beat
+                  of another client the reported error.
+``tb_commit``     Twelve core clears during a commit, with the neuron unit
+                  ready in 5% to 40% of cycles. After a clear the unit must be
+                  idle with no row and no psum read, and the same context must
+                  then commit again from ordinal 0.
+``tb_encoder``    Layers 67 to 71 above.
+================  ===========================================================
+
+All four pass seeds 1 to 10.
+
+Cost and results
+~~~~~~~~~~~~~~~~
+
+COSTTABLE
+
+RESULTS
 
 Functional cover points
 ~~~~~~~~~~~~~~~~~~~~~~~

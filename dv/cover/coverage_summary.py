@@ -11,7 +11,6 @@ import sys
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 # Code that Verilator gives line or branch points
 PROCEDURAL = re.compile(r"\balways|\binitial\b|\bif\b|\bcase\b|\?")
-ANNOTATED = re.compile(r"^([ %])(\d{6,}) ")
 
 
 def keys(text):
@@ -105,22 +104,23 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files],
                    check=True)
 
-    # Lines from the annotated sources: a line with a count below 1 is uncovered
+    # Annotated sources for reading, with the counts of every instance apart
     annotated = merged.parent / "annotated"
     shutil.rmtree(annotated, ignore_errors=True)
     subprocess.run(["verilator_coverage", "--filter-type", "line", "--annotate-all",
                     "--annotate-min", "1", "--annotate", str(annotated), str(merged)],
                    check=True, stdout=subprocess.DEVNULL)
 
-    # Branch and toggle points straight from the merged data. Verilator counts the arms of an
-    # if or case with a body of their own as lines, and marks as branches the arms of a
-    # conditional operator and the empty arm of an if without an else. The annotated lines add
-    # up every instance of a module, so a branch or toggle point counts as hit when any
-    # instance hit it. Per instance, a parameter can make an arm unreachable (a pointer of a
-    # one-entry FIFO never wraps), which says nothing about the code.
+    # Points straight from the merged data. Verilator counts the arms of an if or case with a
+    # body of their own as lines, each over the span of its body, and marks as branches the
+    # arms of a conditional operator and the empty arm of an if without an else. A point counts
+    # as hit when any instance of its module hit it. Per instance, a parameter can make an arm
+    # unreachable (a pointer of a one-entry FIFO never wraps), which says nothing about the
+    # code. A line is covered when every point over it is.
     toggle_hits = collections.defaultdict(dict)
     branch_hits = collections.defaultdict(dict)
-    line_points = collections.Counter()
+    line_hits = collections.defaultdict(dict)
+    line_spans = {}
     for line in merged.read_text(errors="replace").split("\n"):
         if not line.startswith("C "):
             continue
@@ -139,7 +139,8 @@ def main():
         elif kind == "branch" or page.startswith("v_branch"):
             branch_hits[name][point] = branch_hits[name].get(point, False) or hit
         elif kind == "line" or page.startswith("v_line"):
-            line_points[name] += 1
+            line_hits[name][point] = line_hits[name].get(point, False) or hit
+            line_spans[(name,) + point] = line_set(fields.get("S", point[0]))
 
     print(f"coverage: {len(files)} data files merged into {merged}")
     print(f"{'unit':<32} {'lines':>6} {'hit':>6} {'waived':>6} {'line %':>7} {'branches':>8} "
@@ -147,31 +148,23 @@ def main():
     failed = [f"no data file {name}.dat" for name in missing]
     notes = []
     for unit in units:
-        source = annotated / unit
-        if not source.exists():
-            source = annotated / pathlib.Path(unit).name
+        covered = {}
+        for point, reached in line_hits.get(unit, {}).items():
+            for number in line_spans[(unit,) + point]:
+                covered[number] = covered.get(number, True) and reached
         total = hit = excluded = 0
         uncovered = []
-        if source.exists():
-            # The annotated copy begins with a title line of its own
-            lines = source.read_text(errors="replace").split("\n")[1:]
-            for number, text in enumerate(lines, 1):
-                match = ANNOTATED.match(text)
-                if not match:
-                    continue
-                if number in waived[unit]:
-                    excluded += 1
-                    if match.group(1) != "%":
-                        notes.append(f"{unit} line {number} is waived but was hit")
-                    continue
-                total += 1
-                if match.group(1) == "%":
-                    uncovered.append(number)
-                else:
-                    hit += 1
-        elif line_points[unit]:
-            failed.append(f"{unit} has line points but no annotated source")
-            continue
+        for number in sorted(covered):
+            if number in waived[unit]:
+                excluded += 1
+                if covered[number]:
+                    notes.append(f"{unit} line {number} is waived but was hit")
+                continue
+            total += 1
+            if covered[number]:
+                hit += 1
+            else:
+                uncovered.append(number)
         branch_total = branch_hit = 0
         branch_missed = set()
         for (number, _, _), reached in branch_hits.get(unit, {}).items():
