@@ -1444,9 +1444,69 @@ All four pass seeds 1 to 10.
 Cost and results
 ~~~~~~~~~~~~~~~~
 
-COSTTABLE
+The figures below come from one set of runs with ``JOBS=2`` on a shared
+8-core machine at a load average of 9 to 11, each top-level build and list
+through its own job slot. The figures without coverage are the README's and
+the earlier list runs of this plan, taken at other loads, so only large
+differences mean anything. ``make test`` with coverage has not run in full:
+the ``esn_mem`` list did not get a job slot in the time available.
 
-RESULTS
+===================================  ==========================  ==============================
+Run                                  Without coverage            With coverage
+===================================  ==========================  ==============================
+``make tb-build``                    7 min 40 s, 2.1 GB          19 min 28 s, 1,367 s of CPU
+                                                                 time, 2.48 GB (with toggle
+                                                                 coverage), line and branch
+                                                                 alone not built
+``make sensor-build``                8 min 39 s, 2.1 GB          18 min 4 s, 1,038 s of CPU
+                                                                 time, 1.94 GB (line and
+                                                                 branch)
+``make test-sensor``, 27 tests       about 15 minutes at a load  19 min 50 s, 2,087 s of
+                                     above 30                    simulation CPU time, all
+                                                                 passed (line and branch)
+``make test-top``                    25 minutes at a load of 20  not run
+Data file of a top-level test                                    0.5 MB (line and branch),
+                                                                 17.8 MB (with toggle)
+``make coverage`` on 48 data files                               10 s
+===================================  ==========================  ==============================
+
+Three ``esn_mem`` tests on the build with toggle coverage took 12.9 s
+(``top_smoke``), 89.0 s (``top_k3``) and 46.1 s (``top_abort``) of CPU
+time. With toggle coverage the data of one ``make test`` would come to
+about 1.5 GB and its merge would read all of it, so toggle coverage stays
+off. Whether ``make test`` with coverage fits CI's half hour over the
+44 minutes of ``.ci/run`` has not been measured.
+
+Per unit, ``make coverage`` over the data of all 18 unit testbenches, the
+27 tests of ``make test-sensor`` and the three ``esn_mem`` tests above
+(``top_smoke``, ``top_k3``, ``top_abort``) passed every unit. The units
+below 100% of their lines or branches:
+
+==============================  ======  ========  ====================================
+Unit                            Line %  Branch %  Left uncovered
+==============================  ======  ========  ====================================
+``esn_sbuf_check``              98.5    96.7      line 163, branch 155
+``esn_mbuf``                    99.3    100       line 110
+``esn_wfetch``                  98.6    97.9      line 89, branch 86
+``esn_tiler``                   100     98.3      branch 235
+``esn_tile_issuer``             100     98.6      branch 238
+``esn_seq``                     100     99.0      branch 499
+``esn_fetch_pair``              99.1    100       line 271
+``esn_fetch_walker``            99.0    100       line 282
+``esn_accum_issue``             100     98.1      branch 155
+``esn_membrane_writer``         97.0    100       line 168
+``esn_neuron``                  99.2    95.0      line 530, branches 101, 102, 109
+``esn_gap_writer``              98.6    100       line 205
+``esn_gap_encoder``             98.7    100       line 156
+``esn_binner_scan``             98.8    100       line 152
+==============================  ======  ========  ====================================
+
+On the unit testbenches alone the five units that were below 90% now give
+100% of their lines and branches: ``esn_fifo_ram``, ``esn_dma``,
+``esn_fetch``, ``esn_commit`` (one line waived) and ``esn_gap_row_encoder``
+(14 lines waived). ``esn_sync_reset`` and ``esn_core`` are reached by the
+top-level tests only, and ``esn_group`` and both tops have no line or
+branch point.
 
 Functional cover points
 ~~~~~~~~~~~~~~~~~~~~~~~
