@@ -92,8 +92,6 @@ def main():
     data = pathlib.Path(args.data)
     files = sorted(data.glob("*.dat"))
     missing = [name for name in args.expect if not (data / f"{name}.dat").exists()]
-    for name in missing:
-        print(f"coverage: FAIL no data file {name}.dat in {data}")
     for name in args.known:
         if not (data / f"{name}.dat").exists():
             print(f"coverage: note: no data file {name}.dat from a known failure")
@@ -145,7 +143,7 @@ def main():
     print(f"coverage: {len(files)} data files merged into {merged}")
     print(f"{'unit':<32} {'lines':>6} {'hit':>6} {'waived':>6} {'line %':>7} {'branches':>8} "
           f"{'branch %':>8} {'toggles':>8} {'toggle %':>8}  uncovered lines; uncovered branches")
-    failed = [f"no data file {name}.dat" for name in missing]
+    failed = [f"no data file {name}.dat in {data}" for name in missing]
     notes = []
     for unit in units:
         covered = {}
