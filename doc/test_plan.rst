@@ -1470,12 +1470,21 @@ Data file of a top-level test                                    0.5 MB (line an
 ``make coverage`` on 48 data files                               10 s
 ===================================  ==========================  ==============================
 
+The one comparison at the same load is ``make unit-spu`` (one compile job),
+built and run with and without coverage one after the other: 407 s and
+0.97 GB without, 975 s and 1.56 GB with line and branch coverage, of which
+the simulation took 13.6 s and 15.8 s of CPU time. Coverage thus costs
+mostly build time, about 2.4 times as much compile time, and about 16% of
+simulation time.
+
 Three ``esn_mem`` tests on the build with toggle coverage took 12.9 s
 (``top_smoke``), 89.0 s (``top_k3``) and 46.1 s (``top_abort``) of CPU
 time. With toggle coverage the data of one ``make test`` would come to
 about 1.5 GB and its merge would read all of it, so toggle coverage stays
 off. Whether ``make test`` with coverage fits CI's half hour over the
-44 minutes of ``.ci/run`` has not been measured.
+44 minutes of ``.ci/run`` has not been measured. If the builds take most of
+its 1,136 s in CI and grow like the SPU's, it would take about 35 minutes
+instead of 19, which is an estimate only.
 
 Per unit, ``make coverage`` over the data of all 18 unit testbenches, the
 27 tests of ``make test-sensor`` and the three ``esn_mem`` tests above
