@@ -9,7 +9,8 @@ import subprocess
 import sys
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-ANNOTATED = re.compile(r"^([ %])(\d{6}) ")
+# Code that Verilator gives line or branch points
+PROCEDURAL = re.compile(r"\balways|\binitial\b|\bif\b|\bcase\b|\?")
 
 
 def keys(text):
@@ -47,7 +48,12 @@ def shown(value):
     return "-" if value is None else f"{value:.1f}%"
 
 
-def read_waivers(path):
+def wiring_only(path):
+    text = re.sub(r"//.*", "", pathlib.Path(path).read_text(errors="replace"))
+    return not PROCEDURAL.search(re.sub(r"/\*.*?\*/", "", text, flags=re.S))
+
+
+def read_waivers(path, units):
     # Lines left out of a unit's count, each range with its reason
     waived = collections.defaultdict(set)
     if not path.exists():
@@ -58,7 +64,12 @@ def read_waivers(path):
         fields = line.split("\t")
         if len(fields) < 3 or not fields[2].strip():
             raise SystemExit(f"coverage: FAIL waiver without a reason: {line!r}")
-        waived[fields[0]] |= line_set(fields[1])
+        if fields[0] not in units:
+            raise SystemExit(f"coverage: FAIL waiver for a file outside the design: {line!r}")
+        try:
+            waived[fields[0]] |= line_set(fields[1])
+        except ValueError:
+            raise SystemExit(f"coverage: FAIL waiver with bad line numbers: {line!r}")
     return waived
 
 
@@ -75,11 +86,12 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0)
     args = parser.parse_args()
 
+    units = [path for path in dict.fromkeys(args.sources) if path.endswith(".sv")]
+    waived = read_waivers(pathlib.Path(args.waivers), set(units))
+
     data = pathlib.Path(args.data)
     files = sorted(data.glob("*.dat"))
     missing = [name for name in args.expect if not (data / f"{name}.dat").exists()]
-    for name in missing:
-        print(f"coverage: FAIL no data file {name}.dat in {data}")
     for name in args.known:
         if not (data / f"{name}.dat").exists():
             print(f"coverage: note: no data file {name}.dat from a known failure")
@@ -90,20 +102,23 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files],
                    check=True)
 
-    # Lines from the annotated sources: a line with a count below 1 is uncovered
+    # Annotated sources for reading, with the counts of every instance apart
     annotated = merged.parent / "annotated"
     shutil.rmtree(annotated, ignore_errors=True)
     subprocess.run(["verilator_coverage", "--filter-type", "line", "--annotate-all",
                     "--annotate-min", "1", "--annotate", str(annotated), str(merged)],
                    check=True, stdout=subprocess.DEVNULL)
 
-    # Branch and toggle points straight from the merged data. Verilator counts the arms of an
-    # if or case with a body of their own as lines, and marks as branches the arms of a
-    # conditional operator and the empty arm of an if without an else.
-    waived = read_waivers(pathlib.Path(args.waivers))
-    toggles = collections.defaultdict(lambda: [0, 0])
-    branches = collections.defaultdict(lambda: [0, 0, set()])
-    line_points = collections.Counter()
+    # Points straight from the merged data. Verilator counts the arms of an if or case with a
+    # body of their own as lines, each over the span of its body, and marks as branches the
+    # arms of a conditional operator and the empty arm of an if without an else. A point counts
+    # as hit when any instance of its module hit it. Per instance, a parameter can make an arm
+    # unreachable (a pointer of a one-entry FIFO never wraps), which says nothing about the
+    # code. A line is covered when every point over it is.
+    toggle_hits = collections.defaultdict(dict)
+    branch_hits = collections.defaultdict(dict)
+    line_hits = collections.defaultdict(dict)
+    line_spans = {}
     for line in merged.read_text(errors="replace").split("\n"):
         if not line.startswith("C "):
             continue
@@ -115,70 +130,71 @@ def main():
         name = fields.get("f", "")
         hit = int(match.group(2)) > 0
         kind = fields.get("t", "")
-        if kind == "toggle" or fields.get("page", "").startswith("v_toggle"):
-            toggles[name][0] += 1
-            toggles[name][1] += hit
-        elif kind == "branch" or fields.get("page", "").startswith("v_branch"):
-            number = int(fields.get("l", "0"))
-            if number in waived[name]:
-                continue
-            entry = branches[name]
-            entry[0] += 1
-            entry[1] += hit
-            if not hit:
-                entry[2].add(number)
-        elif kind == "line" or fields.get("page", "").startswith("v_line"):
-            line_points[name] += 1
+        page = fields.get("page", "")
+        point = (fields.get("l", "0"), fields.get("n", ""), fields.get("o", ""))
+        if kind == "toggle" or page.startswith("v_toggle"):
+            toggle_hits[name][point] = toggle_hits[name].get(point, False) or hit
+        elif kind == "branch" or page.startswith("v_branch"):
+            branch_hits[name][point] = branch_hits[name].get(point, False) or hit
+        elif kind == "line" or page.startswith("v_line"):
+            line_hits[name][point] = line_hits[name].get(point, False) or hit
+            line_spans[(name,) + point] = line_set(fields.get("S", point[0]))
 
-    units = [path for path in dict.fromkeys(args.sources) if path.endswith(".sv")]
     print(f"coverage: {len(files)} data files merged into {merged}")
-    print(f"{'unit':<28} {'lines':>6} {'hit':>6} {'excl':>5} {'line %':>7} {'branches':>8} "
+    print(f"{'unit':<32} {'lines':>6} {'hit':>6} {'waived':>6} {'line %':>7} {'branches':>8} "
           f"{'branch %':>8} {'toggles':>8} {'toggle %':>8}  uncovered lines; uncovered branches")
-    failed = [f"no data file {name}.dat" for name in missing]
+    failed = [f"no data file {name}.dat in {data}" for name in missing]
+    notes = []
     for unit in units:
-        source = annotated / unit
-        if not source.exists():
-            source = annotated / pathlib.Path(unit).name
+        covered = {}
+        for point, reached in line_hits.get(unit, {}).items():
+            for number in line_spans[(unit,) + point]:
+                covered[number] = covered.get(number, True) and reached
         total = hit = excluded = 0
         uncovered = []
-        if source.exists():
-            # The annotated copy begins with a title line of its own
-            lines = source.read_text(errors="replace").split("\n")[1:]
-            for number, text in enumerate(lines, 1):
-                match = ANNOTATED.match(text)
-                if not match:
-                    continue
-                if number in waived[unit]:
-                    excluded += 1
-                    continue
-                total += 1
-                if match.group(1) == "%":
-                    uncovered.append(number)
-                else:
-                    hit += 1
-        elif line_points[unit]:
-            failed.append(f"{unit} has line points but no annotated source")
-            continue
-        branch_total, branch_hit, branch_missed = branches.get(unit, [0, 0, set()])
-        toggle_total, toggle_hit = toggles.get(unit, [0, 0])
+        for number in sorted(covered):
+            if number in waived[unit]:
+                excluded += 1
+                if covered[number]:
+                    notes.append(f"{unit} line {number} is waived but was hit")
+                continue
+            total += 1
+            if covered[number]:
+                hit += 1
+            else:
+                uncovered.append(number)
+        branch_total = branch_hit = 0
+        branch_missed = set()
+        for (number, _, _), reached in branch_hits.get(unit, {}).items():
+            if int(number) in waived[unit]:
+                continue
+            branch_total += 1
+            branch_hit += reached
+            if not reached:
+                branch_missed.add(int(number))
+        toggle_total = len(toggle_hits.get(unit, {}))
+        toggle_hit = sum(toggle_hits.get(unit, {}).values())
         line_percent = percent(hit, total)
         branch_percent = percent(branch_hit, branch_total)
         toggle_percent = percent(toggle_hit, toggle_total)
-        print(f"{unit:<28} {total or '-':>6} {hit if total else '-':>6} {excluded:>5} "
+        print(f"{unit:<32} {total or '-':>6} {hit if total else '-':>6} {excluded:>6} "
               f"{shown(line_percent):>7} {branch_total or '-':>8} {shown(branch_percent):>8} "
-              f"{toggle_total:>8} {shown(toggle_percent):>8}  {ranges(uncovered)}"
+              f"{toggle_total or '-':>8} {shown(toggle_percent):>8}  {ranges(uncovered)}"
               f"{'; ' + ranges(branch_missed) if branch_missed else ''}")
 
-        # A unit with no line or branch point is wiring or a package. One with no point at all
-        # was never simulated, unless it is a package.
+        # A package, whose functions Verilator does not instrument, and a module of wires and
+        # instances have no line or branch point. Any other unit without them was never
+        # simulated.
         if total == 0 and branch_total == 0:
-            if toggle_total == 0 and not unit.endswith("_pkg.sv"):
+            if not excluded and not unit.endswith("_pkg.sv") and not wiring_only(unit):
                 failed.append(f"{unit} has no coverage data")
             continue
         if line_percent is not None and line_percent < args.minimum:
             failed.append(f"{unit} {line_percent:.1f}% of lines, below {args.minimum:g}%")
         if branch_percent is not None and branch_percent < args.minimum:
             failed.append(f"{unit} {branch_percent:.1f}% of branches, below {args.minimum:g}%")
+    for line in notes:
+        print(f"coverage: note: {line}")
     for line in failed:
         print(f"coverage: FAIL {line}")
     failed_units = {line.split()[0] for line in failed if line.startswith("rtl/")}
