@@ -88,27 +88,59 @@ A use of the chain runs from its ``START`` to its end. Every read beat that
 lies in the space a descriptor gives one of these structures (for masks, the
 ``mask_ob_stride`` bytes of a block) must lie in its extent, and a burst that
 touches one of them must stay in the structures of that kind and layer, so a
-descriptor burst that runs into the next structure fails. When the chain
-ends, every beat that must be read is looked up among the beats read in the
-use, for each layer that ``LAYERS_DONE`` counts. This runs after every chain
-end of every test, aborts, aimed aborts and errors included, and a check
-that cannot run (no use begun, or a chain that is not in the scenario)
-fails. ``make model-test`` covers the check with a chain read in full, one
-weight header left out, a read of a block without mask entries, a ninth
-descriptor beat and a beat past the weights.
+descriptor burst that runs into the next structure fails. Because a
+descriptor is checked before its layer makes any other access, a layer's
+table, mask or weight beat fails when it is requested before all five field
+beats of its descriptor in the same use.
 
-The interface fixes what a pair reads and where each structure ends, but not
-how often. Resident and streamed weights, tile by tile mask loads and the
-early reads of the next layer's structures are all allowed, so the check asks
-for each beat at least once per use and never counts repeats. It leaves open
-the reserved descriptor beats 5 to 7 and the beats of absent weight columns,
-which may be read or not, the weights of an output block whose entries
-retain no lane below ``C_out``, and the structures of the layer that stopped.
-A broken row pointer table leaves its block's mask extent open, as the
-chain stops on it. A burst may span two blocks of one structure kind and
-layer as long as every beat lies in an extent. Input regions are checked
-only by the rules above, because which rows a window loads is left to the
-tiling.
+When the chain ends, the check takes ``LAYERS_DONE`` and ``ERR_CODE`` as the
+block reports them (D and the code below) and applies these rules:
+
+=================================  =============================  ==============================
+Outcome                            Must have been read            May have been read
+=================================  =============================  ==============================
+Done (code 0)                      every required beat of the     the structures of every layer
+                                   D layers                       of the chain
+Descriptor error (codes 1 to 3)    the above for layers below D,  layer D's descriptor, nothing
+                                   and the five field beats of    of layer D + 1 or later
+                                   layer D's descriptor
+``MASK_TABLE`` (code 4)            as for codes 1 to 3, and both  the structures of layers up to
+                                   beats of one pair of entries   D + 1
+                                   (or the beat of one entry of
+                                   2^15 or more) of layer D that
+                                   break the table rules
+AXI error or ``ABORTED``           every required beat of layers  the structures of layers up to
+(codes 5 to 7)                     below D                        D + 1
+=================================  =============================  ==============================
+
+With a held error of the next layer the chain stops as if that layer had
+started, so D is then the layer that failed. The class counts of
+``esn_sensor`` are required whenever the class frame was sent. This runs
+after every chain end of every test, aborts, aimed aborts and errors
+included, and a check that cannot run (no use begun, or a chain that is not
+in the scenario) fails. ``make model-test`` covers the check with a chain
+read in full, one weight header left out, outcomes that allow and rule out
+layer 2 of a three-layer chain, a failed descriptor read in part, a table
+read before the last field beat of its descriptor, a read of a block
+without mask entries, a ninth descriptor beat, a beat past the weights, and
+a ``MASK_TABLE`` stop with and without its broken table read.
+
+The interface fixes what a pair reads and where each structure ends, but
+not how often a structure is read. Resident and streamed weights, tile by
+tile mask loads and early reads of the next layer's structures are all
+allowed, so the check asks for each beat at least once per use. It prints
+the least and the most full reads of each kind of structure for
+information (``esn_reads: full reads per structure``), but does not check
+them. These are also left open by the interface, so the check allows them
+without requiring them: the reserved descriptor beats 5 to 7, the beats of
+absent weight columns, the weights of an output block whose entries retain
+no lane below ``C_out``, and the structures of the layer that stopped other
+than those in the table above. The interface does not say where the masks
+behind a broken table end. The check keeps such reads within the block's
+``mask_ob_stride`` bytes, which is the check's own bound. A burst may span
+two blocks of one structure kind and layer as long as every beat lies in an
+extent. Input regions are checked only by the rules above, because which
+rows a window loads is left to the tiling.
 
 The table lists each case the requirements name and the tests that run it,
 with what their logs show.
@@ -333,7 +365,8 @@ with what their logs show.
    * - Registers and control
      - ``top_regs``, ``top_busy``, ``top_repeat``, and every chain
      - ``test-top``
-     - Reset values, holes, reserved bits and partial writes; START and
+     - Reset values against the model's register table and the header's
+       reset values, holes, reserved bits and partial writes; START and
        ``CHAIN_BASE`` while busy; START with the interrupt pending;
        ``irq_o`` after each ``IRQ_ENABLE`` and ``IRQ_STATUS`` write;
        ``CYCLES`` against the rise of ``irq_o``; ``ERR_ADDR`` of AXI errors
@@ -341,8 +374,11 @@ with what their logs show.
      - ``top_header``, ``sensor_header``; ``make model-regs-header``
      - ``test-top``, ``test-sensor``, ``model-check``
      - Every register the header names is read after reset against its
-       reset value, at the header's offset (``pslverr`` and zero for the
-       sensor registers in ``esn_mem``), and the ID release byte against
+       reset value in the header (``ESN_REG_<name>_RESET``), at the
+       header's offset (``pslverr`` and zero for the sensor registers in
+       ``esn_mem``), and each header reset value of a register of
+       ``esn_mem`` against the model's register table, with the ID
+       release byte against
        ``ESN_ID_RELEASE``. Read-only registers ignore a write. Each field
        of the read-write registers is written alone with ones, a random
        value and zero at the header's shift and mask, and each register
@@ -351,10 +387,12 @@ with what their logs show.
        aborts with ``ESN_CTRL_ABORT`` and expects ``ESN_IRQ_ABORTED`` and
        ``ESN_ERR_ABORTED``, and ``esn_sensor`` sets ``ESN_BIN_CTRL_ENABLE``
        and reads ``ESN_BIN_STATUS_SWEEPING``. The register table of the
-       test (``dv/model/esn_regs_dpi.c``) takes every offset and field from
-       the header, and ``make model-regs-header`` compares the header's
-       offsets, bit fields and ID and the table's types and reset values
-       with the register tables of ``interface.rst``.
+       test (``dv/model/esn_regs_dpi.c``) takes every offset, field and
+       reset value from the header, and ``make model-regs-header`` compares
+       the header's offsets, bit fields, ID and reset values and the
+       table's types with the register tables of ``interface.rst``, and
+       fails a table entry that does not take its reset value from the
+       header.
    * - Design review cases R1 to R14
      - ``top_review_r2``, ``top_review_r3``, ``top_review_r11``, and the
        tests named in ``design_review.rst``
@@ -383,6 +421,18 @@ with what their logs show.
      - ``test-top``
      - Decreasing entries and a row with more than ``W_out`` entries, after
        layer 0 completed
+   * - A DMA error of the current layer while a next-layer read error is
+       held
+     - ``top_next_err_dropped``
+     - ``test-top``
+     - Layer 0 is a classifier whose class count write, its last write,
+       gets SLVERR (DECERR in the second chain) answered 600 cycles late,
+       while layer 1's row pointer table (second chain: descriptor) gets
+       SLVERR on a read (``@held``, which the model does not see). The
+       chain must end with ``AXI_WRITE`` at the count burst and no layer
+       done, as the model predicts from the write error alone, and the
+       testbench fails the run unless the held error reached the block
+       before the write error did. Then the chain again without faults.
    * - Abort while the next layer loads
      - ``top_abort_next``
      - ``test-top``

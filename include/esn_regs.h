@@ -30,6 +30,25 @@
 #define ESN_ID_VALUE   0x45534E01u
 #define ESN_ID_RELEASE 0x01u /* low byte of ID */
 
+/* Reset values */
+#define ESN_REG_ID_RESET             ESN_ID_VALUE
+#define ESN_REG_CTRL_RESET           0x0u
+#define ESN_REG_STATUS_RESET         0x0u
+#define ESN_REG_IRQ_STATUS_RESET     0x0u
+#define ESN_REG_IRQ_ENABLE_RESET     0x0u
+#define ESN_REG_CHAIN_BASE_RESET     0x0u
+#define ESN_REG_ERR_CODE_RESET       0x0u
+#define ESN_REG_ERR_ADDR_RESET       0x0u
+#define ESN_REG_MALFORMED_ROWS_RESET 0x0u
+#define ESN_REG_LAYERS_DONE_RESET    0x0u
+#define ESN_REG_CYCLES_LO_RESET      0x0u
+#define ESN_REG_CYCLES_HI_RESET      0x0u
+#define ESN_REG_EVENTS_LO_RESET      0x0u
+#define ESN_REG_EVENTS_HI_RESET      0x0u
+#define ESN_REG_ADDS_LO_RESET        0x0u
+#define ESN_REG_ADDS_HI_RESET        0x0u
+#define ESN_REG_SPU_BUSY_RESET       0x0u
+
 /* CTRL */
 #define ESN_CTRL_START (1u << 0)
 #define ESN_CTRL_ABORT (1u << 1)
@@ -165,6 +184,22 @@
 #define ESN_REG_BIN_WINDOWS   0x134u
 #define ESN_REG_BIN_STARTS    0x138u
 
+#define ESN_REG_BIN_CTRL_RESET      0x0u
+#define ESN_REG_BIN_STATUS_RESET    0x0u
+#define ESN_REG_BIN_WINDOW_RESET    0x0u
+#define ESN_REG_BIN_IDLE_RESET      0x0u
+#define ESN_REG_BIN_SHAPE_RESET     0x0u
+#define ESN_REG_BIN_SET0_BASE_RESET 0x0u
+#define ESN_REG_BIN_SET1_BASE_RESET 0x0u
+#define ESN_REG_BIN_T_STRIDE_RESET  0x0u
+#define ESN_REG_BIN_CHAIN0_RESET    0x0u
+#define ESN_REG_BIN_CHAIN1_RESET    0x0u
+#define ESN_REG_BIN_EVENTS_RESET    0x0u
+#define ESN_REG_BIN_BACKWARD_RESET  0x0u
+#define ESN_REG_BIN_RANGE_RESET     0x0u
+#define ESN_REG_BIN_WINDOWS_RESET   0x0u
+#define ESN_REG_BIN_STARTS_RESET    0x0u
+
 #define ESN_BIN_CTRL_ENABLE (1u << 0)
 
 #define ESN_BIN_STATUS_SWEEPING  (1u << 0)
@@ -204,6 +239,19 @@
 #define ESN_REG_RES_ADDS_HI        0x164u
 #define ESN_REG_RES_CHAINS         0x168u
 #define ESN_REG_RES_ERROR          0x16Cu
+
+#define ESN_REG_RES_INFO_RESET           0x0u
+#define ESN_REG_RES_ERR_ADDR_RESET       0x0u
+#define ESN_REG_RES_LAYERS_DONE_RESET    0x0u
+#define ESN_REG_RES_MALFORMED_ROWS_RESET 0x0u
+#define ESN_REG_RES_CYCLES_LO_RESET      0x0u
+#define ESN_REG_RES_CYCLES_HI_RESET      0x0u
+#define ESN_REG_RES_EVENTS_LO_RESET      0x0u
+#define ESN_REG_RES_EVENTS_HI_RESET      0x0u
+#define ESN_REG_RES_ADDS_LO_RESET        0x0u
+#define ESN_REG_RES_ADDS_HI_RESET        0x0u
+#define ESN_REG_RES_CHAINS_RESET         0x0u
+#define ESN_REG_RES_ERROR_RESET          0x0u
 
 #define ESN_RES_INFO_ERR_MASK   0x7u
 #define ESN_RES_INFO_STREAM_ERR (1u << 4)

@@ -16,6 +16,7 @@ int esn_scenario_build(const char *spec, unsigned int seed);
 unsigned int esn_scenario_chain_base(void);
 unsigned int esn_scenario_layers(void);
 unsigned int esn_scenario_fault_beat(void);
+unsigned int esn_scenario_held_beat(void);
 unsigned int esn_expect_reg(unsigned int offset, int *known);
 int esn_scenario_check(void);
 int esn_scenario_check_partial(unsigned int layers_done);
@@ -39,6 +40,7 @@ static struct {
   esn_scenario scenario;
   esn_model_result result;
   esn_fault fault;
+  esn_fault held;
   int model_status;
   int next_descriptor;
   int next_data;
@@ -78,9 +80,12 @@ void esn_mem_write_beat(unsigned int addr, const uint32_t *data, unsigned int st
       esn_image_write8(live_image(), (addr & ~15u) + byte, (uint8_t)(data[byte >> 2] >> (8u * (byte & 3u))));
 }
 
+/* Bit 2 marks the beat of the held next-layer error, so that the memory can keep it apart */
 unsigned int esn_mem_resp(unsigned int addr, int is_write) {
   if (bench.fault.active && bench.fault.addr == (addr & ~15u) && bench.fault.is_write == (is_write != 0))
     return bench.fault.resp;
+  if (bench.held.active && bench.held.addr == (addr & ~15u) && bench.held.is_write == (is_write != 0))
+    return bench.held.resp | 4u;
   return 0;
 }
 
@@ -111,7 +116,7 @@ static int by_value(const void *left, const void *right) {
 }
 
 /* The n-th distinct beat of a kind, in layer then address order, among beats the block must access */
-static int resolve_fault(const esn_fault_request *request) {
+static int resolve_fault(const esn_fault_request *request, esn_fault *fault) {
   beat_list list = {request->kind, request->layer, NULL, 0, 0};
   esn_model_options options = {NULL, collect_beat, &list, 0};
   esn_model_result result;
@@ -126,7 +131,7 @@ static int resolve_fault(const esn_fault_request *request) {
     fallback.kind = request->is_write ? ESN_ACCESS_OUTPUT : ESN_ACCESS_DESC;
     fallback.drawn = 0;
     free(list.beats);
-    return resolve_fault(&fallback);
+    return resolve_fault(&fallback, fault);
   }
 
   qsort(list.beats, list.count, sizeof(uint64_t), by_value);
@@ -140,12 +145,13 @@ static int resolve_fault(const esn_fault_request *request) {
     return -1;
   }
   uint64_t chosen = list.beats[(request->index - 1u) % distinct];
-  bench.fault.active = 1;
-  bench.fault.addr = (uint32_t)chosen;
-  bench.fault.is_write = request->is_write;
-  bench.fault.resp = request->resp;
-  printf("esn_scenario_build: %s on %s beat 0x%08x of layer %u\n", request->resp == 3 ? "DECERR" : "SLVERR",
-         esn_access_name(request->kind), (uint32_t)chosen, (uint32_t)(chosen >> 32));
+  fault->active = 1;
+  fault->addr = (uint32_t)chosen;
+  fault->is_write = request->is_write;
+  fault->resp = request->resp;
+  printf("esn_scenario_build: %s on %s beat 0x%08x of layer %u%s\n", request->resp == 3 ? "DECERR" : "SLVERR",
+         esn_access_name(request->kind), (uint32_t)chosen, (uint32_t)(chosen >> 32),
+         fault == &bench.held ? ", held as a next-layer error" : "");
   free(list.beats);
   return 0;
 }
@@ -212,7 +218,8 @@ int esn_scenario_build(const char *spec, unsigned int seed) {
   bench.snapshot = esn_image_copy(bench.live);
   esn_reads_clear();
   esn_reads_plan_chain(bench.snapshot, bench.scenario.chain_base, 0);
-  if (bench.scenario.fault.active && resolve_fault(&bench.scenario.fault)) return 1;
+  if (bench.scenario.fault.active && resolve_fault(&bench.scenario.fault, &bench.fault)) return 1;
+  if (bench.scenario.held.active && resolve_fault(&bench.scenario.held, &bench.held)) return 1;
   if (run_expectation()) return 1;
   printf("esn_scenario_build: %u layers, chain at 0x%08x, expect code %u after %u layers\n",
          bench.scenario.layers, bench.scenario.chain_base, bench.result.err_code, bench.result.layers_done);
@@ -233,6 +240,8 @@ unsigned int esn_scenario_chain_base(void) { return bench.scenario.chain_base; }
 unsigned int esn_scenario_layers(void) { return bench.scenario.layers; }
 
 unsigned int esn_scenario_fault_beat(void) { return bench.fault.active ? bench.fault.addr : 0u; }
+
+unsigned int esn_scenario_held_beat(void) { return bench.held.active ? bench.held.addr : 0u; }
 
 /* Expected registers */
 
@@ -319,6 +328,7 @@ int esn_scenario_rebase(void) {
   esn_image_free(bench.snapshot);
   bench.snapshot = esn_image_copy(live_image());
   bench.fault.active = 0;
+  bench.held.active = 0;
   return run_expectation();
 }
 

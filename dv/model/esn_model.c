@@ -13,6 +13,7 @@
 #define TILE_ENTRIES 256u
 #define WINDOW_POSITIONS 2048u
 #define DEFAULT_MAX_LAYERS 1024u
+#define TABLE_ENTRY_LIMIT 0x8000u
 
 static uint32_t ceil_div(uint32_t value, uint32_t divisor) { return (value + divisor - 1u) / divisor; }
 
@@ -292,7 +293,8 @@ static int load_tables(layer_state *state) {
     for (uint32_t row = 0; row <= state->out_height; row++) {
       access_beat(state, ESN_ACCESS_ROWPTR, rowptr_addr(state, block, row), 0);
       table[row] = esn_image_read32(state->image, rowptr_addr(state, block, row));
-      if (row > 0 && (table[row] < table[row - 1] || table[row] - table[row - 1] > state->out_width))
+      if (table[row] >= TABLE_ENTRY_LIMIT ||
+          (row > 0 && (table[row] < table[row - 1] || table[row] - table[row - 1] > state->out_width)))
         bad = 1;
     }
   }

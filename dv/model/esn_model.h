@@ -229,6 +229,7 @@ typedef struct {
   uint32_t chain_base;
   uint32_t layers;
   esn_fault_request fault;
+  esn_fault_request held;
   esn_area_list areas;
   esn_stream_stats input;
 } esn_scenario;
@@ -253,7 +254,7 @@ void esn_reads_plan_chain(const esn_image *image, uint32_t chain_base, int count
 void esn_reads_begin(unsigned int chain_base);
 int esn_reads_note(unsigned int addr, unsigned int beats);
 void esn_reads_freeze(void);
-int esn_reads_check(unsigned int layers_done, int counts_sent);
+int esn_reads_check(unsigned int layers_done, unsigned int err_code, int counts_sent);
 
 /* Comparison of a written memory against the expectation */
 

@@ -8,6 +8,7 @@
 int esn_scenario_build(const char *spec, unsigned int seed);
 unsigned int esn_scenario_chain_base(void);
 unsigned int esn_scenario_fault_beat(void);
+unsigned int esn_scenario_held_beat(void);
 unsigned int esn_expect_reg(unsigned int offset, int *known);
 int esn_scenario_check(void);
 int esn_scenario_check_partial(unsigned int layers_done);
@@ -701,7 +702,7 @@ static void test_dpi(void) {
   CHECK(esn_read_check(esn_scenario_chain_base() - 0x100000u, 2) == 2, "both beats below every structure count");
 }
 
-/* Structures read in full, past their end and outside a chain's use */
+/* Structures read in full, past their end, out of order and beyond the chain's outcome */
 static void read_area(const esn_area *area, uint32_t bytes, int *bad) {
   for (uint32_t offset = 0; offset < bytes; offset += 16u * 16u) {
     uint32_t beats = (bytes - offset) / 16u < 16u ? (bytes - offset) / 16u : 16u;
@@ -709,62 +710,162 @@ static void read_area(const esn_area *area, uint32_t bytes, int *bad) {
   }
 }
 
-static void test_reads(void) {
-  CHECK(esn_scenario_build("h=8 w=8 cin=16 cout=32 k=3 pruned=0x2; cout=16 k=1", 3) == 0, "scenario builds");
+static const esn_area *table_of(const esn_area_list *areas, const esn_area *mask) {
+  for (size_t index = 0; index < areas->count; index++)
+    if (areas->items[index].kind == ESN_AREA_ROWPTR && areas->items[index].layer == mask->layer &&
+        areas->items[index].block == mask->block)
+      return &areas->items[index];
+  return NULL;
+}
+
+/* Every descriptor first, then the tables, masks and weights of each layer. With skip_header
+   the first weight header is left out. */
+static int read_chain(int skip_header, const esn_area **empty_block, const esn_area **first_weights) {
   const esn_area_list *areas = &esn_dpi_scenario()->areas;
   const esn_image *image = esn_dpi_live_image();
+  int bad = 0;
+  for (size_t index = 0; index < areas->count; index++)
+    if (areas->items[index].kind == ESN_AREA_DESCRIPTOR) read_area(&areas->items[index], areas->items[index].bytes, &bad);
+  for (size_t index = 0; index < areas->count; index++) {
+    const esn_area *area = &areas->items[index];
+    if (area->kind == ESN_AREA_ROWPTR) read_area(area, area->bytes, &bad);
+    if (area->kind == ESN_AREA_WEIGHT) {
+      if (!*first_weights) *first_weights = area;
+      if (skip_header && area == *first_weights) {
+        esn_area rest = *area;
+        bad += esn_reads_note(area->base + 16u, 15u);
+        rest.base += 256u;
+        read_area(&rest, area->bytes - 256u, &bad);
+      } else {
+        read_area(area, area->bytes, &bad);
+      }
+    }
+    if (area->kind == ESN_AREA_MASK) {
+      const esn_area *table = table_of(areas, area);
+      uint32_t total = esn_image_read32(image, table->base + 4u * 8u);
+      if (!total && area->layer == 0) *empty_block = area;
+      read_area(area, (4u * total + 15u) & ~15u, &bad);
+    }
+  }
+  return bad;
+}
+
+static void test_reads(void) {
+  CHECK(esn_scenario_build("h=8 w=8 cin=16 cout=32 k=3 pruned=0x2; cout=16 k=1; cout=16 k=1", 3) == 0,
+        "scenario builds");
+  const esn_area_list *areas = &esn_dpi_scenario()->areas;
   uint32_t chain_base = esn_scenario_chain_base();
   const esn_area *empty_block = NULL, *first_weights = NULL;
 
   for (int skip = 0; skip < 2; skip++) {
-    int bad = 0;
     esn_reads_begin(chain_base);
-    for (size_t index = 0; index < areas->count; index++) {
-      const esn_area *area = &areas->items[index];
-      if (area->kind == ESN_AREA_DESCRIPTOR || area->kind == ESN_AREA_ROWPTR) read_area(area, area->bytes, &bad);
-      if (area->kind == ESN_AREA_WEIGHT) {
-        if (!first_weights) first_weights = area;
-        if (skip && area == first_weights) {
-          esn_area rest = *area;
-          bad += esn_reads_note(area->base + 16u, 15u);
-          rest.base += 256u;
-          read_area(&rest, area->bytes - 256u, &bad);
-        } else {
-          read_area(area, area->bytes, &bad);
-        }
-      }
-      if (area->kind == ESN_AREA_MASK) {
-        const esn_area *table = NULL;
-        for (size_t other = 0; other < areas->count; other++)
-          if (areas->items[other].kind == ESN_AREA_ROWPTR && areas->items[other].layer == area->layer &&
-              areas->items[other].block == area->block)
-            table = &areas->items[other];
-        uint32_t total = esn_image_read32(image, table->base + 4u * 8u);
-        if (!total && area->layer == 0) empty_block = area;
-        read_area(area, (4u * total + 15u) & ~15u, &bad);
-      }
-    }
+    int bad = read_chain(skip, &empty_block, &first_weights);
     CHECK(bad == 0, "whole structures read in bursts of up to 16 beats break no rule (%d beats)", bad);
     esn_reads_freeze();
-    int missing = esn_reads_check(2, 0);
-    CHECK(skip ? missing == 1 : missing == 0, "%s: %d required beats not read", skip ? "one weight header skipped"
-                                                                                     : "every structure read",
+    int missing = esn_reads_check(3, ESN_ERR_NONE, 0);
+    CHECK(skip ? missing == 1 : missing == 0, "%s: %d failures", skip ? "one weight header skipped" : "every structure read",
           missing);
   }
 
+  /* The layer that stopped and the layers after it */
+  uint32_t outcomes[][3] = {{0, ESN_ERR_ABORTED, 1}, {1, ESN_ERR_AXI_READ, 0}, {2, ESN_ERR_AXI_WRITE, 0},
+                            {1, ESN_ERR_DESC_RANGE, 1}, {2, ESN_ERR_DESC_ALIGN, 1}};
+  for (size_t outcome = 0; outcome < sizeof outcomes / sizeof outcomes[0]; outcome++) {
+    esn_reads_begin(chain_base);
+    read_chain(0, &empty_block, &first_weights);
+    esn_reads_freeze();
+    int failures = esn_reads_check(outcomes[outcome][0], outcomes[outcome][1], 0);
+    CHECK((failures != 0) == (outcomes[outcome][2] != 0), "code %u after %u layers with every structure read: %d failures",
+          outcomes[outcome][1], outcomes[outcome][0], failures);
+  }
   esn_reads_begin(chain_base);
+  esn_reads_note(chain_base, 1);
+  esn_reads_freeze();
+  CHECK(esn_reads_check(0, ESN_ERR_DESC_RANGE, 0) > 0, "a failed descriptor read in part misses its other fields");
+
+  /* Order, ends and uses */
+  const esn_area *first_table = NULL;
+  for (size_t index = 0; index < areas->count && !first_table; index++)
+    if (areas->items[index].kind == ESN_AREA_ROWPTR && areas->items[index].layer == 0) first_table = &areas->items[index];
+  esn_reads_begin(chain_base);
+  CHECK(first_table && esn_reads_note(first_table->base, 1) == 1, "a table read before its descriptor is caught");
+  esn_reads_begin(chain_base);
+  CHECK(esn_reads_note(chain_base, 4) == 0, "four descriptor beats are fine");
+  CHECK(first_table && esn_reads_note(first_table->base, 1) == 1, "a table read before descriptor beat 4 is caught");
+  CHECK(esn_reads_note(chain_base + 64u, 4) == 0 && esn_reads_note(first_table->base, 1) == 0,
+        "the table may follow the descriptor's last field beat, and the reserved beats may be read");
   CHECK(empty_block && esn_reads_note(empty_block->base, 1) == 1, "a mask read of a block without entries is past its end");
   CHECK(esn_reads_note(chain_base, 9) == 1, "a ninth descriptor beat leaves the descriptor");
   CHECK(esn_reads_note(first_weights->base + first_weights->bytes - 16u, 2) == 1, "a read past the weights is caught");
   esn_reads_freeze();
-  CHECK(esn_reads_check(1, 0) > 0, "a use that read one descriptor beat misses the rest of layer 0");
-  CHECK(esn_reads_check(0, 0) == 1, "a second check of the same use fails");
+  CHECK(esn_reads_check(1, ESN_ERR_NONE, 0) > 0, "a use that read one descriptor and one table misses the rest of layer 0");
+  CHECK(esn_reads_check(0, ESN_ERR_NONE, 0) == 1, "a second check of the same use fails");
   esn_reads_note(chain_base, 1);
   esn_reads_freeze();
-  CHECK(esn_reads_check(0, 0) == 1, "reads with no chain started fail the check");
+  CHECK(esn_reads_check(0, ESN_ERR_NONE, 0) == 1, "reads with no chain started fail the check");
   esn_reads_begin(chain_base + 16u);
   esn_reads_freeze();
-  CHECK(esn_reads_check(0, 0) == 1, "a chain that is not in the scenario fails the check");
+  CHECK(esn_reads_check(0, ESN_ERR_NONE, 0) == 1, "a chain that is not in the scenario fails the check");
+
+  /* A MASK_TABLE stop needs a broken entry read */
+  CHECK(esn_scenario_build("@masktable=decrease h=8 w=8", 5) == 0, "scenario with a broken table builds");
+  areas = &esn_dpi_scenario()->areas;
+  chain_base = esn_scenario_chain_base();
+  for (int with_tables = 0; with_tables < 2; with_tables++) {
+    int bad = 0;
+    esn_reads_begin(chain_base);
+    for (size_t index = 0; index < areas->count; index++) {
+      const esn_area *area = &areas->items[index];
+      if (area->kind == ESN_AREA_DESCRIPTOR || (with_tables && area->kind == ESN_AREA_ROWPTR))
+        read_area(area, area->bytes, &bad);
+    }
+    esn_reads_freeze();
+    int failures = esn_reads_check(0, ESN_ERR_MASK_TABLE, 0);
+    CHECK(bad == 0 && (failures == 0) == (with_tables != 0), "MASK_TABLE %s the tables read: %d failures",
+          with_tables ? "with" : "without", failures);
+  }
+}
+
+/* A row pointer table that keeps its row rules but has entries of 2^15 and more */
+static void test_table_limit(void) {
+  int known;
+  CHECK(esn_scenario_build("h=8 w=8", 11) == 0, "scenario builds");
+  CHECK(esn_expect_reg(0x018, &known) == 0 && known, "the chain runs clean before the table is moved");
+  const esn_area_list *areas = &esn_dpi_scenario()->areas;
+  for (size_t index = 0; index < areas->count; index++) {
+    const esn_area *area = &areas->items[index];
+    if (area->kind != ESN_AREA_ROWPTR || area->layer != 0) continue;
+    for (uint32_t offset = 0; offset < area->bytes; offset += 16u) {
+      uint32_t beat[4];
+      esn_mem_read_beat(area->base + offset, beat);
+      for (uint32_t word = 0; word < 4u; word++) beat[word] += 0x8000u;
+      esn_mem_write_beat(area->base + offset, beat, 0xFFFFu);
+    }
+  }
+  CHECK(esn_scenario_rebase() == 0 && esn_expect_reg(0x018, &known) == 4u && known,
+        "entries of 2^15 and more stop the chain with MASK_TABLE");
+  CHECK(esn_scenario_build("@masktable=large:1 h=8 w=8; h=8 w=8", 12) == 0 && esn_expect_reg(0x018, &known) == 4u &&
+            esn_expect_reg(0x024, &known) == 1u,
+        "@masktable=large on layer 1 stops the chain after layer 0");
+}
+
+/* A second read error, held for the next layer, that the model does not see */
+static void test_held_fault(void) {
+  int known_code, known_layers;
+  CHECK(esn_scenario_build("@err=write:count:1 @held=read:rowptr:1:1 h=8 w=8 cls=1; cout=16", 7) == 0,
+        "scenario with a held error builds");
+  uint32_t held = esn_scenario_held_beat();
+  uint32_t fault = esn_scenario_fault_beat();
+  CHECK(held && fault && esn_mem_resp(held, 0) == 6u && esn_mem_resp(held, 1) == 0 && esn_mem_resp(fault, 1) == 2u,
+        "the held beat answers SLVERR with its mark, the other error stays plain");
+  CHECK(esn_expect_reg(0x018, &known_code) == 6u && known_code && esn_expect_reg(0x024, &known_layers) == 0 &&
+            known_layers,
+        "the model stops in layer 0 with AXI_WRITE");
+  CHECK(esn_scenario_rebase() == 0 && esn_scenario_held_beat() == 0 && esn_mem_resp(held, 0) == 0,
+        "rebase disarms the held error");
+  CHECK(esn_scenario_build("@held=read:rowptr:1:1 h=8 w=8; cout=16", 7) != 0, "a held error needs an @err");
+  CHECK(esn_scenario_build("@err=write:count:1 @held=read:rowptr:1 h=8 w=8 cls=1; cout=16", 7) != 0,
+        "a held error names its layer");
 }
 
 int main(void) {
@@ -778,6 +879,8 @@ int main(void) {
   test_generator();
   test_dpi();
   test_reads();
+  test_held_fault();
+  test_table_limit();
   printf("model-test: %d checks, %d failed, %s\n", checks, failures, failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }

@@ -10,6 +10,8 @@
 #define MAX_CHAINS 4
 #define MAX_LAYERS 64u
 #define DESC_FIELD_BEATS 5u
+#define DESC_FIELDS_READ ((1u << DESC_FIELD_BEATS) - 1u)
+#define TABLE_ENTRY_LIMIT 0x8000u
 #define REPORT_LIMIT 8u
 
 /* The space of a structure is what its descriptor fields place it in (for masks, one block's
@@ -24,12 +26,22 @@ typedef struct {
   uint32_t bytes;
 } extent;
 
+/* Beats of one structure share its number, so that full reads can be counted */
 typedef struct {
   int kind;
   int layer;
   int block;
+  uint32_t structure;
   uint32_t addr;
 } required_beat;
+
+/* The beats of one or two row pointer entries that break the table rules */
+typedef struct {
+  int layer;
+  int block;
+  uint32_t first;
+  uint32_t second;
+} table_fault;
 
 typedef struct {
   uint32_t chain_base;
@@ -39,6 +51,13 @@ typedef struct {
   required_beat *required;
   size_t required_count;
   size_t required_capacity;
+  uint32_t structures;
+  table_fault *faults;
+  size_t fault_count;
+  size_t fault_capacity;
+  uint32_t layers;
+  int failed_layer;
+  uint8_t fields_read[MAX_LAYERS];
 } chain_plan;
 
 typedef struct {
@@ -98,18 +117,44 @@ static void require(chain_plan *plan, int kind, int layer, int block, uint32_t a
   item->kind = kind;
   item->layer = layer;
   item->block = block;
+  item->structure = plan->structures;
   item->addr = addr & ~(BEAT - 1u);
 }
 
 static void require_range(chain_plan *plan, int kind, int layer, int block, uint32_t base, uint32_t bytes) {
   for (uint32_t offset = 0; offset < bytes; offset += BEAT) require(plan, kind, layer, block, base + offset);
+  plan->structures++;
 }
 
-/* A table is usable when its entries never decrease and no row holds more than W_out entries */
-static int table_usable(const uint32_t *table, uint32_t rows, uint32_t width) {
-  for (uint32_t row = 0; row < rows; row++)
-    if (table[row + 1u] < table[row] || table[row + 1u] - table[row] > width) return 0;
-  return 1;
+static void add_fault(chain_plan *plan, int layer, int block, uint32_t first, uint32_t second) {
+  if (plan->fault_count == plan->fault_capacity) {
+    plan->fault_capacity = plan->fault_capacity ? 2u * plan->fault_capacity : 64u;
+    plan->faults = (table_fault *)realloc(plan->faults, plan->fault_capacity * sizeof(table_fault));
+  }
+  table_fault *item = &plan->faults[plan->fault_count++];
+  item->layer = layer;
+  item->block = block;
+  item->first = first & ~(BEAT - 1u);
+  item->second = second & ~(BEAT - 1u);
+}
+
+/* A table is usable when its entries stay below 2^15, never decrease and no row holds more
+   than W_out entries. Each entry or pair of entries that breaks a rule is kept, because a
+   MASK_TABLE stop needs at least one of them read. */
+static int check_table(chain_plan *plan, int layer, int block, uint32_t table_base, const uint32_t *table,
+                       uint32_t rows, uint32_t width) {
+  int usable = 1;
+  for (uint32_t row = 0; row <= rows; row++) {
+    if (table[row] >= TABLE_ENTRY_LIMIT) {
+      add_fault(plan, layer, block, table_base + 4u * row, table_base + 4u * row);
+      usable = 0;
+    }
+    if (row < rows && (table[row + 1u] < table[row] || table[row + 1u] - table[row] > width)) {
+      add_fault(plan, layer, block, table_base + 4u * row, table_base + 4u * (row + 1u));
+      usable = 0;
+    }
+  }
+  return usable;
 }
 
 static void plan_layer(chain_plan *plan, const esn_image *image, int layer, const esn_descriptor *desc) {
@@ -130,9 +175,10 @@ static void plan_layer(chain_plan *plan, const esn_image *image, int layer, cons
     require_range(plan, ESN_AREA_ROWPTR, layer, (int)block, table_base, table_bytes);
     for (uint32_t row = 0; row <= out_height; row++) table[row] = esn_image_read32(image, table_base + 4u * row);
 
-    /* A broken table stops the layer, and what its masks are is then open */
+    /* The interface does not say where the masks behind a broken table end. The check keeps
+       such reads within the block's stride. */
     uint32_t stream = desc->mask_base + block * desc->mask_ob_stride;
-    if (!table_usable(table, out_height, out_width)) {
+    if (!check_table(plan, layer, (int)block, table_base, table, out_height, out_width)) {
       add_extent(plan, ESN_AREA_MASK, layer, (int)block, stream, desc->mask_ob_stride, stream, desc->mask_ob_stride);
       continue;
     }
@@ -143,7 +189,7 @@ static void plan_layer(chain_plan *plan, const esn_image *image, int layer, cons
     uint32_t space_bytes = desc->mask_ob_stride;
     if (bytes && base + bytes - stream > space_bytes) space_bytes = base + bytes - stream;
     add_extent(plan, ESN_AREA_MASK, layer, (int)block, stream, space_bytes, base, bytes);
-    require_range(plan, ESN_AREA_MASK, layer, (int)block, base, bytes);
+    if (bytes) require_range(plan, ESN_AREA_MASK, layer, (int)block, base, bytes);
 
     /* The block runs pairs when an entry retains a lane below C_out. Each pair reads the
        header of its weight block and the columns it names as present. */
@@ -165,6 +211,7 @@ static void plan_layer(chain_plan *plan, const esn_image *image, int layer, cons
           if ((field & 4u) && channel < desc->in_channels)
             require(plan, ESN_AREA_WEIGHT, layer, (int)block, header_addr + BEAT * (1u + column));
         }
+        plan->structures++;
       }
     }
   }
@@ -181,6 +228,7 @@ void esn_reads_plan_chain(const esn_image *image, uint32_t chain_base, int count
   chain_plan *plan = &reads.chains[reads.chain_count++];
   memset(plan, 0, sizeof *plan);
   plan->chain_base = chain_base;
+  plan->failed_layer = -1;
 
   uint32_t addr = chain_base;
   int class_layer = -1;
@@ -193,7 +241,11 @@ void esn_reads_plan_chain(const esn_image *image, uint32_t chain_base, int count
     esn_descriptor_unpack(words, &desc);
     add_extent(plan, ESN_AREA_DESCRIPTOR, (int)layer, -1, addr, ESN_DESC_BYTES, addr, ESN_DESC_BYTES);
     require_range(plan, ESN_AREA_DESCRIPTOR, (int)layer, -1, addr, DESC_FIELD_BEATS * BEAT);
-    if (esn_descriptor_check(&desc) != ESN_ERR_NONE) break;
+    plan->layers = layer + 1u;
+    if (esn_descriptor_check(&desc) != ESN_ERR_NONE) {
+      plan->failed_layer = (int)layer;
+      break;
+    }
     plan_layer(plan, image, (int)layer, &desc);
     if (desc.classifier) {
       class_layer = (int)layer;
@@ -215,6 +267,7 @@ void esn_reads_clear(void) {
   for (int index = 0; index < reads.chain_count; index++) {
     free(reads.chains[index].extents);
     free(reads.chains[index].required);
+    free(reads.chains[index].faults);
   }
   reads.chain_count = 0;
   reads.current = USE_NONE;
@@ -230,6 +283,7 @@ void esn_reads_begin(unsigned int chain_base) {
   for (int index = 0; index < reads.chain_count; index++)
     if (reads.chains[index].chain_base == chain_base) reads.current = index + 1;
   if (reads.current < 0) printf("esn_reads: no chain of the scenario starts at 0x%08x\n", chain_base);
+  if (reads.current > 0) memset(reads.chains[reads.current - 1].fields_read, 0, MAX_LAYERS);
   reads.log.count = 0;
 }
 
@@ -245,11 +299,28 @@ void esn_reads_freeze(void) {
   reads.current = USE_NONE;
 }
 
-static const extent *find_space(uint32_t addr) {
+/* Chains can share structures, so the plan of the use under way is searched first */
+static const extent *plan_space(const chain_plan *plan, uint32_t addr) {
+  for (size_t index = 0; index < plan->extent_count; index++)
+    if (addr - plan->extents[index].space < plan->extents[index].space_bytes) return &plan->extents[index];
+  return NULL;
+}
+
+static const extent *find_space(uint32_t addr, chain_plan **owner) {
+  int preferred = reads.current > 0 ? reads.current - 1 : -1;
+  if (preferred >= 0) {
+    const extent *space = plan_space(&reads.chains[preferred], addr);
+    if (space) {
+      *owner = &reads.chains[preferred];
+      return space;
+    }
+  }
   for (int chain = 0; chain < reads.chain_count; chain++) {
-    const chain_plan *plan = &reads.chains[chain];
-    for (size_t index = 0; index < plan->extent_count; index++)
-      if (addr - plan->extents[index].space < plan->extents[index].space_bytes) return &plan->extents[index];
+    const extent *space = chain == preferred ? NULL : plan_space(&reads.chains[chain], addr);
+    if (space) {
+      *owner = &reads.chains[chain];
+      return space;
+    }
   }
   return NULL;
 }
@@ -265,16 +336,25 @@ static int in_extent(uint32_t addr, int kind, int layer) {
   return 0;
 }
 
+static void report_burst(uint32_t addr, uint32_t beats, uint32_t beat_addr, const extent *structure, const char *why) {
+  if (reads.reported >= REPORT_LIMIT) return;
+  printf("esn_reads: burst at 0x%08x of %u beats: beat 0x%08x (layer %d %s", addr, beats, beat_addr,
+         structure->layer, kind_name(structure->kind));
+  if (structure->block >= 0) printf(" of ob %d", structure->block);
+  printf(") %s\n", why);
+  reads.reported++;
+}
+
 /* One read burst: every beat is logged for the use under way. A beat in the space of a structure
-   must lie in its extent, and a burst that touches a structure stays in the structures of that
-   kind and layer. Returns the beats that break either rule. */
+   must lie in its extent, a burst that touches a structure stays in the structures of that kind
+   and layer, and a layer's tables, masks and weights are read only after every field beat of its
+   descriptor has been requested. Returns the beats that break a rule. */
 int esn_reads_note(unsigned int addr, unsigned int beats) {
   const extent *first = NULL;
+  chain_plan *owner = NULL;
+  chain_plan *current = reads.current > 0 ? &reads.chains[reads.current - 1] : NULL;
   int bad = 0;
-  for (uint32_t beat = 0; beat < beats; beat++) {
-    const extent *space = find_space((addr & ~(BEAT - 1u)) + BEAT * beat);
-    if (space && !first) first = space;
-  }
+  for (uint32_t beat = 0; beat < beats && !first; beat++) first = find_space((addr & ~(BEAT - 1u)) + BEAT * beat, &owner);
   for (uint32_t beat = 0; beat < beats; beat++) {
     uint32_t beat_addr = (addr & ~(BEAT - 1u)) + BEAT * beat;
     if (reads.log.count == reads.log.capacity) {
@@ -284,20 +364,21 @@ int esn_reads_note(unsigned int addr, unsigned int beats) {
     reads.log.beats[reads.log.count++] = beat_addr;
     if (!first) continue;
 
-    const extent *space = find_space(beat_addr);
+    const extent *space = find_space(beat_addr, &owner);
     const char *why = NULL;
     if (!space || space->kind != first->kind || space->layer != first->layer)
       why = "leaves the structure the burst started in";
     else if (!in_extent(beat_addr, space->kind, space->layer))
       why = "lies past the end of what the layer reads";
-    if (!why) continue;
-    if (!bad && reads.reported < REPORT_LIMIT) {
-      printf("esn_reads: burst at 0x%08x of %u beats: beat 0x%08x (layer %d %s", addr, beats, beat_addr,
-             first->layer, kind_name(first->kind));
-      if (first->block >= 0) printf(" of ob %d", first->block);
-      printf(") %s\n", why);
-      reads.reported++;
+    else if (owner == current && space->layer < (int)MAX_LAYERS) {
+      if (space->kind == ESN_AREA_DESCRIPTOR && (beat_addr - space->base) / BEAT < DESC_FIELD_BEATS)
+        current->fields_read[space->layer] |= (uint8_t)(1u << ((beat_addr - space->base) / BEAT));
+      else if (space->kind != ESN_AREA_DESCRIPTOR && space->kind != ESN_AREA_COUNT &&
+               current->fields_read[space->layer] != DESC_FIELDS_READ)
+        why = "is read before every field beat of the layer's descriptor";
     }
+    if (!why) continue;
+    if (!bad) report_burst(addr, beats, beat_addr, first, why);
     bad++;
   }
   return bad;
@@ -308,7 +389,7 @@ static int by_value(const void *left, const void *right) {
   return a < b ? -1 : a > b;
 }
 
-static int logged(const beat_log *log, uint32_t addr) {
+static size_t first_at_least(const beat_log *log, uint32_t addr) {
   size_t low = 0, high = log->count;
   while (low < high) {
     size_t middle = (low + high) / 2u;
@@ -317,12 +398,57 @@ static int logged(const beat_log *log, uint32_t addr) {
     else
       high = middle;
   }
-  return low < log->count && log->beats[low] == addr;
+  return low;
 }
 
-/* Every required beat of the layers the ended use completed, and of the class counts when the
-   class frame was sent, must have been read. Returns the beats that were not. */
-int esn_reads_check(unsigned int layers_done, int counts_sent) {
+/* Times a beat was read in the use */
+static uint32_t times_read(const beat_log *log, uint32_t addr) {
+  size_t low = first_at_least(log, addr);
+  size_t high = low;
+  while (high < log->count && log->beats[high] == addr) high++;
+  return (uint32_t)(high - low);
+}
+
+static void report_beat(const chain_plan *plan, const required_beat *item, const char *what) {
+  printf("esn_reads: chain at 0x%08x: beat 0x%08x of layer %d %s", plan->chain_base, item->addr, item->layer,
+         kind_name(item->kind));
+  if (item->block >= 0) printf(" of ob %d", item->block);
+  printf(" %s\n", what);
+}
+
+/* Whether the chain's outcome lets a structure of this kind and layer be read. A chain that
+   stops may have read the descriptor, tables, masks and weights of the layer after the one in
+   which it stopped, unless it stopped on a descriptor, which is then the last thing read. */
+static int may_read(int kind, int layer, uint32_t layers_done, uint32_t code) {
+  int descriptor_failed = code >= ESN_ERR_DESC_RANGE && code <= ESN_ERR_DESC_ALIGN;
+  if (kind == ESN_AREA_COUNT || layer < (int)layers_done) return 1;
+  if (layer == (int)layers_done) return kind == ESN_AREA_DESCRIPTOR || !descriptor_failed;
+  return layer == (int)layers_done + 1 && code >= ESN_ERR_MASK_TABLE;
+}
+
+/* Whether a beat of the plan must have been read, given how the chain ended. With a descriptor
+   or table error of layer D, D's descriptor has been checked, so its field beats are read. */
+static int must_read(const required_beat *item, uint32_t layers_done, uint32_t code, int counts_sent) {
+  if (item->kind == ESN_AREA_COUNT) return counts_sent;
+  if (item->layer < (int)layers_done) return 1;
+  return item->layer == (int)layers_done && item->kind == ESN_AREA_DESCRIPTOR && code >= ESN_ERR_DESC_RANGE &&
+         code <= ESN_ERR_MASK_TABLE;
+}
+
+/* Least and most full reads of the structures of one kind */
+typedef struct {
+  uint32_t least;
+  uint32_t most;
+  uint32_t structures;
+} read_counts;
+
+/* Checks the ended use against its chain's outcome: layers_done and the error code as the
+   block reports them, and whether the class frame was sent. Every required beat of the layers
+   done must have been read, and of the layer that stopped as described at must_read. A table
+   error needs a broken entry of that layer read, and no structure beyond what may_read allows
+   may have been read. How often each structure was read is printed, but not checked, because
+   the interface fixes no count. Returns the number of failures. */
+int esn_reads_check(unsigned int layers_done, unsigned int err_code, int counts_sent) {
   if (reads.ended <= 0) {
     printf("esn_reads: %s\n", reads.ended == USE_NOT_STARTED      ? "reads were logged with no chain started"
                               : reads.ended == USE_UNKNOWN_CHAIN ? "the chain that ended is not in the scenario"
@@ -331,27 +457,80 @@ int esn_reads_check(unsigned int layers_done, int counts_sent) {
   }
   const chain_plan *plan = &reads.chains[reads.ended - 1];
   beat_log *log = &reads.ended_log;
+  int failures = 0;
+  uint32_t reported = 0;
+
+  /* Structures beyond the chain's outcome, in address order of the log */
+  for (size_t index = 0; index < log->count; index++) {
+    const extent *lowest = NULL;
+    for (size_t other = 0; other < plan->extent_count; other++) {
+      const extent *item = &plan->extents[other];
+      if (log->beats[index] - item->space < item->space_bytes && (!lowest || item->layer < lowest->layer))
+        lowest = item;
+    }
+    if (!lowest || may_read(lowest->kind, lowest->layer, layers_done, err_code)) continue;
+    failures++;
+    if (reported++ < REPORT_LIMIT)
+      printf("esn_reads: chain at 0x%08x: beat 0x%08x of layer %d %s was read, the chain ended with code %u after "
+             "%u layers\n",
+             plan->chain_base, log->beats[index], lowest->layer, kind_name(lowest->kind), err_code, layers_done);
+  }
+
   qsort(log->beats, log->count, sizeof(uint32_t), by_value);
 
-  int missing = 0;
-  uint32_t reported = 0;
+  read_counts counts[ESN_AREA_GUARD + 1];
+  memset(counts, 0, sizeof counts);
   size_t checked = 0;
+  uint32_t structure_reads = 0;
   for (size_t index = 0; index < plan->required_count; index++) {
     const required_beat *item = &plan->required[index];
-    if (item->layer >= (int)layers_done && item->kind != ESN_AREA_COUNT) continue;
-    if (item->kind == ESN_AREA_COUNT && !counts_sent) continue;
+    int last_of_structure = index + 1u == plan->required_count || plan->required[index + 1u].structure != item->structure;
+    if (!must_read(item, layers_done, err_code, counts_sent)) continue;
     checked++;
-    if (logged(log, item->addr)) continue;
-    missing++;
-    if (reported++ < REPORT_LIMIT) {
-      printf("esn_reads: chain at 0x%08x: beat 0x%08x of layer %d %s", plan->chain_base, item->addr, item->layer,
-             kind_name(item->kind));
-      if (item->block >= 0) printf(" of ob %d", item->block);
-      printf(" was never read\n");
+    uint32_t times = times_read(log, item->addr);
+    if (!times) {
+      failures++;
+      if (reported++ < REPORT_LIMIT) report_beat(plan, item, "was never read");
+    }
+    if (index == 0 || plan->required[index - 1u].structure != item->structure || times < structure_reads)
+      structure_reads = times;
+    if (!last_of_structure) continue;
+    read_counts *kind = &counts[item->kind];
+    if (!kind->structures || structure_reads < kind->least) kind->least = structure_reads;
+    if (structure_reads > kind->most) kind->most = structure_reads;
+    kind->structures++;
+  }
+
+  if (err_code == ESN_ERR_MASK_TABLE) {
+    int witnessed = 0, broken = 0;
+    for (size_t index = 0; index < plan->fault_count && !witnessed; index++) {
+      const table_fault *fault = &plan->faults[index];
+      if (fault->layer != (int)layers_done) continue;
+      broken++;
+      witnessed = times_read(log, fault->first) && times_read(log, fault->second);
+    }
+    if (!witnessed) {
+      failures++;
+      printf("esn_reads: chain at 0x%08x stopped with MASK_TABLE on layer %u, %s\n", plan->chain_base, layers_done,
+             broken ? "but no entry that breaks its tables was read" : "which has no broken row pointer table");
     }
   }
-  printf("esn_reads: chain at 0x%08x, %u layers done: %zu beats that must be read, %d not read, %zu beats read\n",
-         plan->chain_base, layers_done, checked, missing, log->count);
+
+  printf("esn_reads: chain at 0x%08x, code %u after %u layers: %zu beats that must be read, %zu beats read, "
+         "%d failures\n",
+         plan->chain_base, err_code, layers_done, checked, log->count, failures);
+  static const int order[] = {ESN_AREA_DESCRIPTOR, ESN_AREA_ROWPTR, ESN_AREA_MASK, ESN_AREA_WEIGHT, ESN_AREA_COUNT};
+  static const char *const names[] = {"descriptors", "row pointer tables", "mask streams", "weight blocks",
+                                      "class count reads"};
+  const char *separator = ":";
+  printf("esn_reads: full reads per structure, for information because the interface fixes no count");
+  for (size_t index = 0; index < sizeof order / sizeof order[0]; index++) {
+    const read_counts *kind = &counts[order[index]];
+    if (!kind->structures) continue;
+    printf("%s %u to %u of %u %s", separator, kind->least, kind->most, kind->structures, names[index]);
+    separator = ",";
+  }
+  printf("\n");
   reads.ended = USE_NONE;
-  return missing;
+  return failures;
 }

@@ -41,12 +41,16 @@
                             KIND or N is drawn from the seed.
      @err=write:KIND:N[:L]  as above for output, membrane or count writes
      @resp=decerr           answer the injected beat with DECERR instead of SLVERR
+     @held=read:KIND:N:L    SLVERR on a second read beat, picked as for @err, which the block
+                            holds as a next-layer error. The model does not see it, so @err
+                            must stop the chain in an earlier layer.
      @malformed=KIND[:N]    corrupt N (1) input rows of layer 0. KIND is len0, lenbig, offlow,
                             offend, overlap, count, short or column. The key may repeat.
      @desc=KIND[:L]         corrupt the descriptor of layer L (0): height, width, cin, cout,
                             kernel, stride, pad, timesteps, inw, outw, thresh, shape, nopad, align,
                             next
-     @masktable=KIND[:L]    corrupt a row pointer table of layer L (0): decrease or rowfull
+     @masktable=KIND[:L]    corrupt a row pointer table of layer L (0): decrease, rowfull, or
+                            large (2^15 added to every entry, the rows keep their counts)
      @base=ADDR             first allocated byte (from the seed)
      @gap=N                 up to N random beats between structures (8)
      @guard=BYTES           guard band around output, membrane and count areas (64)
@@ -133,6 +137,7 @@ typedef struct {
   layer_spec layers[MAX_LAYERS];
   uint32_t layer_count;
   esn_fault_request fault;
+  esn_fault_request held;
   uint32_t malformed[MALFORMED_KINDS];
   corruption desc[MAX_CORRUPTIONS];
   uint32_t desc_count;
@@ -306,6 +311,12 @@ static int parse_scenario_key(scenario_spec *spec, const char *key, const char *
   long number = 0;
   int kind;
   if (!strcmp(key, "@err")) return parse_fault(&spec->fault, value);
+  if (!strcmp(key, "@held")) {
+    if (parse_fault(&spec->held, value) || spec->held.is_write || spec->held.kind < 0 || !spec->held.index ||
+        spec->held.layer < 0)
+      return -1;
+    return 0;
+  }
   if (!strcmp(key, "@resp")) {
     if (!strcmp(value, "decerr")) spec->fault.resp = 3;
     else if (!strcmp(value, "slverr")) spec->fault.resp = 2;
@@ -319,12 +330,12 @@ static int parse_scenario_key(scenario_spec *spec, const char *key, const char *
     return 0;
   }
   if (!strcmp(key, "@desc") || !strcmp(key, "@masktable")) {
-    static const char *const table_names[] = {"decrease", "rowfull"};
+    static const char *const table_names[] = {"decrease", "rowfull", "large"};
     int is_desc = key[1] == 'd';
     corruption *list = is_desc ? spec->desc : spec->table;
     uint32_t *count = is_desc ? &spec->desc_count : &spec->table_count;
     if (*count >= MAX_CORRUPTIONS) return -1;
-    if (split_kind(value, is_desc ? desc_names : table_names, is_desc ? DESC_KINDS : 2, &kind, &number) ||
+    if (split_kind(value, is_desc ? desc_names : table_names, is_desc ? DESC_KINDS : 3, &kind, &number) ||
         number < 0)
       return -1;
     list[*count].kind = kind;
@@ -447,6 +458,7 @@ static int settle_layers(scenario_spec *spec) {
   for (uint32_t index = 0; index < spec->table_count; index++)
     if ((uint32_t)spec->table[index].layer >= spec->layer_count) return -1;
   if (spec->fault.active && spec->fault.layer >= (int)spec->layer_count) return -1;
+  if (spec->held.active && (spec->held.layer >= (int)spec->layer_count || !spec->fault.active)) return -1;
   return 0;
 }
 
@@ -772,6 +784,8 @@ static void corrupt_table(builder *build, int kind, uint32_t *table, uint32_t ou
   uint32_t row = rng_below(&build->random, out_height);
   if (kind == 0) {
     table[row] = table[row + 1u] + 1u + rng_below(&build->random, 3);
+  } else if (kind == 2) {
+    for (uint32_t index = 0; index <= out_height; index++) table[index] += 0x8000u;
   } else {
     uint32_t extra = out_width + 1u - (table[row + 1u] - table[row]);
     for (uint32_t index = row + 1u; index <= out_height; index++) table[index] += extra;
@@ -993,6 +1007,7 @@ int esn_scenario_generate(const char *text, uint32_t seed, esn_image *image, esn
     scenario->fault.kind = scenario->fault.is_write ? ESN_ACCESS_OUTPUT + (int)rng_below(&build.random, 3)
                                                     : (int)rng_below(&build.random, 5);
   if (scenario->fault.active && !scenario->fault.index) scenario->fault.index = 1u + rng_below(&build.random, 64);
+  scenario->held = spec->held;
   free(descs);
   free(desc_addrs);
   free(spec);

@@ -108,9 +108,26 @@ def main():
             errors.append(f"{macro} is 0x{header[macro]:03x}, the interface gives 0x{row['offset']:03x}")
         checked += 1
     for macro in header:
-        if macro.startswith("ESN_REG_") and not re.search(r"_(FIRST|LAST)$", macro):
+        if macro.startswith("ESN_REG_") and not re.search(r"_(FIRST|LAST|RESET)$", macro):
             if macro[len("ESN_REG_"):] not in rows:
                 errors.append(f"{macro} names no register of the interface")
+
+    # Reset values of the header against the interface
+    for name, row in rows.items():
+        macro = f"ESN_REG_{'SPU_BUSY' if name == 'SPU_BUSY0' else name}_RESET"
+        documented = row["reset"]
+        if not (documented.startswith("0x") or documented.isdigit()):
+            errors.append(f"{name}: the interface gives reset '{documented}', which is not a number")
+        elif macro not in header:
+            errors.append(f"{name} has no reset value {macro} in the header")
+        elif header[macro] != int(documented, 0):
+            errors.append(f"{macro} is 0x{header[macro]:x}, the interface gives {documented}")
+        checked += 1
+    for macro in header:
+        if macro.startswith("ESN_REG_") and macro.endswith("_RESET"):
+            name = macro[len("ESN_REG_"):-len("_RESET")]
+            if name not in rows and not (name == "SPU_BUSY" and "SPU_BUSY0" in rows):
+                errors.append(f"{macro} is the reset value of no register of the interface")
 
     # Reset values and types of the test's table against the interface
     for name, macro, reset, access, sensor_only in table:
@@ -119,13 +136,9 @@ def main():
             errors.append(f"{name} of the test table is not in the interface")
             continue
         row = rows[base]
-        reset_value = header.get(reset, None) if reset.startswith("ESN_") else int(reset, 0)
-        documented = row["reset"]
-        if documented.startswith("0x") or documented.isdigit():
-            if reset_value != int(documented, 0):
-                errors.append(f"{name}: the test expects reset 0x{reset_value or 0:x}, the interface {documented}")
-        elif reset_value != 0:
-            errors.append(f"{name}: the interface gives reset '{documented}', the test 0x{reset_value:x}")
+        wanted = f"ESN_REG_{'SPU_BUSY' if base == 'SPU_BUSY0' else name}_RESET"
+        if reset != wanted:
+            errors.append(f"{name}: the test takes its reset value from {reset}, not the header's {wanted}")
         if access != row["access"]:
             errors.append(f"{name}: the test takes {access}, the interface {row['access']}")
         sensor = row["offset"] >= 0x100

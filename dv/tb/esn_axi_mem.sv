@@ -68,10 +68,17 @@ module esn_axi_mem #(
   longint unsigned write_beats = 0;
   longint unsigned write_responses = 0;
 
-  // First error response since clear_errors(), with the address of its burst
+  // First error response since clear_errors(), with the address of its burst and the cycle of
+  // its handshake. A read error on the beat that the scenario marks as a held next-layer error
+  // is kept apart in held_error_*.
   bit error_seen = 1'b0;
   bit error_is_write = 1'b0;
   logic [31:0] error_burst_addr = '0;
+  longint unsigned error_cycle = 0;
+  bit held_error_seen = 1'b0;
+  logic [31:0] held_error_burst_addr = '0;
+  longint unsigned held_error_cycle = 0;
+  bit rresp_held;
 
   burst_t read_queue[$];
   burst_t write_queue[$];
@@ -116,6 +123,7 @@ module esn_axi_mem #(
     error_seen = 1'b0;
     error_is_write = 1'b0;
     error_burst_addr = '0;
+    held_error_seen = 1'b0;
   endfunction
 
   function automatic void note_error(bit is_write, logic [31:0] burst_addr);
@@ -123,6 +131,14 @@ module esn_axi_mem #(
     error_seen = 1'b1;
     error_is_write = is_write;
     error_burst_addr = burst_addr;
+    error_cycle = cycle;
+  endfunction
+
+  function automatic void note_held_error(logic [31:0] burst_addr);
+    if (held_error_seen) return;
+    held_error_seen = 1'b1;
+    held_error_burst_addr = burst_addr;
+    held_error_cycle = cycle;
   endfunction
 
   function automatic void clear_state();
@@ -177,6 +193,7 @@ module esn_axi_mem #(
       s_axi_rvalid_o <= 1'b0;
       s_axi_rdata_o <= '0;
       s_axi_rresp_o <= 2'b00;
+      rresp_held <= 1'b0;
       s_axi_rlast_o <= 1'b0;
       s_axi_awready_o <= 1'b0;
       s_axi_wready_o <= 1'b0;
@@ -207,7 +224,8 @@ module esn_axi_mem #(
       // Read data in request order
       if (s_axi_rvalid_o && s_axi_rready_i) begin
         read_beats++;
-        if (s_axi_rresp_o[1]) note_error(1'b0, read_queue[0].addr);
+        if (s_axi_rresp_o[1] && rresp_held) note_held_error(read_queue[0].addr);
+        else if (s_axi_rresp_o[1]) note_error(1'b0, read_queue[0].addr);
         if (read_beat_index == read_queue[0].len) begin
           void'(read_queue.pop_front());
           read_beat_index = 0;
@@ -219,10 +237,13 @@ module esn_axi_mem #(
         if (read_queue.size() != 0 && read_queue[0].due <= cycle && !gap()) begin
           logic [ 31:0] addr;
           bit   [127:0] data;
+          int unsigned  resp;
           addr = read_queue[0].addr + read_beat_index * BeatBytes;
           esn_mem_read_beat(addr, data);
+          resp = esn_mem_resp(addr, 0);
           s_axi_rdata_o  <= data;
-          s_axi_rresp_o  <= 2'(esn_mem_resp(addr, 0) & 3);
+          s_axi_rresp_o  <= 2'(resp & 3);
+          rresp_held     <= resp[2];
           s_axi_rlast_o  <= read_beat_index == read_queue[0].len;
           s_axi_rvalid_o <= 1'b1;
         end else begin

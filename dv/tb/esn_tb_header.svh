@@ -62,6 +62,31 @@
     return bits;
   endfunction
 
+  // Reset values of the header against the interface's table as the model holds it, and against
+  // the values the top returned right after reset. Registers of the other top are skipped.
+  function automatic void check_header_resets(input logic [31:0] after_reset[int unsigned], input bit sensor);
+    string name;
+    int unsigned offset;
+    int unsigned reset;
+    int access;
+    int sensor_only;
+    int mapped;
+    logic [31:0] model_reset;
+    for (int index = 0; index < esn_header_registers(); index++) begin
+      name = esn_header_register(index, offset, reset, access, sensor_only);
+      if (sensor_only != 0 && !sensor) continue;
+      model_reset = esn_reset_reg(offset, mapped);
+      if (mapped != 0 && model_reset != reset)
+        tb_error($sformatf("%s (0x%03x): the header resets it to 0x%08x, the interface's table to 0x%08x", name, offset,
+                           reset, model_reset));
+      if (!after_reset.exists(offset))
+        tb_error($sformatf("%s (0x%03x) was not read after reset", name, offset));
+      else if (after_reset[offset] != reset)
+        tb_error($sformatf("%s (0x%03x) reads 0x%08x after reset, the header gives 0x%08x", name, offset,
+                           after_reset[offset], reset));
+    end
+  endfunction
+
   // Every register of include/esn_regs.h at its reset value, and every field of the read-write
   // registers at the position the header gives. The first read waits out the bitmap sweep of
   // esn_sensor, whose BIN_STATUS.SWEEPING is set during it.
@@ -79,12 +104,14 @@
     logic [31:0] irq_bits;
     bit slverr;
     int unsigned offsets[$];
+    logic [31:0] after_reset[int unsigned];
     int unsigned checked = 0;
 
     repeat (160) @(posedge clk_i);
     for (int index = 0; index < esn_header_registers(); index++) begin
       name = esn_header_register(index, offset, reset, access, sensor_only);
       apb_access(1'b0, offset, '0, 4'h0, value, slverr);
+      if (!after_reset.exists(offset)) after_reset[offset] = value;
       if (sensor_only != 0 && !sensor) begin
         if (!slverr || value != '0)
           tb_error($sformatf("%s (0x%03x) is mapped in esn_mem: pslverr %0d, reads 0x%08x", name, offset, slverr,
@@ -102,6 +129,7 @@
       end
       checked++;
     end
+    check_header_resets(after_reset, sensor);
 
     // Each field alone, all ones, a random value and zero
     for (int index = 0; index < esn_header_fields(); index++) begin

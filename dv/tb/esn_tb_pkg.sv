@@ -20,6 +20,7 @@ package esn_tb_pkg;
     input int unsigned seed
   );
   import "DPI-C" function int unsigned esn_scenario_chain_base();
+  import "DPI-C" function int unsigned esn_scenario_held_beat();
   import "DPI-C" function int unsigned esn_expect_reg(
     input int unsigned offset,
     output int known
@@ -32,7 +33,7 @@ package esn_tb_pkg;
     output int mapped
   );
 
-  // Descriptors, tables, masks and weights against what each use of a chain must read
+  // Descriptors, tables, masks and weights against what each use of a chain must and may read
   import "DPI-C" function void esn_reads_begin(input int unsigned chain_base);
   import "DPI-C" function int esn_reads_note(
     input int unsigned addr,
@@ -41,6 +42,7 @@ package esn_tb_pkg;
   import "DPI-C" function void esn_reads_freeze();
   import "DPI-C" function int esn_reads_check(
     input int unsigned layers_done,
+    input int unsigned err_code,
     input int counts_sent
   );
 

@@ -36,7 +36,7 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_maps_1x1 top_layer_change top_next_desc top_next_read_err top_next_masktable \
   top_abort_next top_first_tile top_decoder_queue top_header top_timesteps_mid top_abort_states \
   top_reset_states top_matrix_short_k1 top_matrix_short_k3 top_matrix_short_k5 top_matrix_short_k7
-TB_TESTS += top_abort_desc_held top_err_desc_read
+TB_TESTS += top_abort_desc_held top_err_desc_read top_next_err_dropped
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
@@ -241,7 +241,8 @@ TB_ARGS_top_err_malformed := +verilator+seed+54 +test=chain +seed=54 \
 TB_ARGS_top_streamed_batch := +verilator+seed+81 +test=chain +seed=81 +timeout=4000000 \
   +spec="h=16 w=16 cin=512 cout=16 k=3 s=1 p=1 t=4 wi=4 density=0.5"
 TB_ARGS_top_err_masktable := +verilator+seed+55 +test=chain +seed=55 \
-  +spec="@masktable=decrease h=8 w=8 | @masktable=rowfull:1 h=8 w=8; h=8 w=8"
+  +spec="@masktable=decrease h=8 w=8 | @masktable=rowfull:1 h=8 w=8; h=8 w=8 | @masktable=large h=8 w=8 \
+  | @masktable=large:1 h=8 w=8; h=8 w=8"
 
 # Chains of two layers where the second one's descriptor, tables, masks and weights can be read
 # while the first drains. The visible outcome is that of the chain run layer by layer.
@@ -258,6 +259,12 @@ TB_ARGS_top_next_read_err := +verilator+seed+103 +test=chain +seed=103 +spec="@e
   cout=16 | @err=read:weight:5:1 h=16 w=16 cin=16 cout=32 t=2; cout=32"
 TB_ARGS_top_next_masktable := +verilator+seed+104 +test=chain +seed=104 +spec="@masktable=decrease:1 \
   h=16 w=16 cin=16 cout=32 t=2; cout=16 | @masktable=rowfull:1 h=12 w=12 cin=16 cout=16; cout=32"
+# An error response on layer 0's class counts, the last write of the layer, answered 600 cycles
+# late, while an error response on layer 1's row pointer table or descriptor is held. Layer 0's
+# error must be reported and the held one dropped.
+TB_ARGS_top_next_err_dropped := +verilator+seed+139 +test=chain +seed=139 +latency=20 +wlatency=600 \
+  +spec="@err=write:count:1 @held=read:rowptr:1:1 h=8 w=8 cin=16 cout=16 t=2 cls=1; cout=16 \
+  | @err=write:count:1 @resp=decerr @held=read:desc:2:1 h=8 w=8 cin=16 cout=32 t=2 cls=1; cout=16"
 # ABORT shortly after the second layer's descriptor is read
 TB_ARGS_top_abort_next := +verilator+seed+105 +test=abort +seed=105 +abort_at=desc:1 +after_cycles=30 \
   +spec="h=16 w=16 cin=16 cout=32 t=2; cout=16 k=3"

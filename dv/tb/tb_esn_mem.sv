@@ -118,7 +118,7 @@ module tb_esn_mem;
       if (esn_read_check(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0)
         tb_error($sformatf("read burst at 0x%08x holds data that the chain must not read", m_axi_araddr));
       if (esn_reads_note(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0)
-        tb_error($sformatf("read burst at 0x%08x runs past the end of a descriptor, table, mask stream or weights",
+        tb_error($sformatf("read burst at 0x%08x breaks the read rules of a descriptor, table, mask stream or weights",
                            m_axi_araddr));
       if (esn_first_input_read(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0 && !u_memory.writes_idle())
         tb_error($sformatf("input read at 0x%08x while a write of the layer before waits for its response",
@@ -260,12 +260,15 @@ module tb_esn_mem;
     flushing_seen = 1'b0;
   endtask
 
-  // The structures of every layer that the chain completed must have been read in full
+  // Descriptors, tables, masks and weights of the ended chain against its outcome: every layer
+  // it completed read in full, and nothing read past what its ERR_CODE allows
   task automatic check_reads(input logic [31:0] layers);
+    logic [31:0] code;
+    reg_read(RegErrCode, code);
     esn_reads_freeze();
-    if (esn_reads_check(layers, 0) != 0)
-      tb_error($sformatf("the chain completed %0d layers without reading all of their descriptors, tables, masks and weights",
-                         layers));
+    if (esn_reads_check(layers, code, 0) != 0)
+      tb_error($sformatf("the chain ended with code %0d after %0d layers, and its descriptor, table, mask and weight reads do not fit",
+                         code, layers));
   endtask
 
   // End of chain by interrupt, or by STATUS alone when the interrupt is already up or disabled
@@ -392,6 +395,22 @@ module tb_esn_mem;
                  ));
     end
 
+    // A read error that the scenario marks as held for the next layer must reach the block
+    // before the current layer's own error, which the block takes two cycles after an R beat
+    // and one cycle after a B beat. Otherwise the run shows nothing of the held path.
+    if (esn_scenario_held_beat() != 0) begin
+      if (!u_memory.held_error_seen || !u_memory.error_seen)
+        tb_error($sformatf("held next-layer error answered %0d, current layer's error answered %0d",
+                           u_memory.held_error_seen, u_memory.error_seen));
+      else if (u_memory.held_error_cycle + 2 >= u_memory.error_cycle + (u_memory.error_is_write ? 1 : 2))
+        tb_error($sformatf("the held next-layer error (R beat at cycle %0d) is not taken before the current layer's %s error (cycle %0d)",
+                           u_memory.held_error_cycle, u_memory.error_is_write ? "B" : "R", u_memory.error_cycle));
+      else
+        $display("[%0d] next-layer read error of the burst at 0x%08x held %0d cycles before the current layer's error",
+                 cycle, u_memory.held_error_burst_addr,
+                 u_memory.error_cycle + (u_memory.error_is_write ? 1 : 2) - u_memory.held_error_cycle - 2);
+    end
+
     // Bounds on the counters the model leaves open
     busy_cycles = snapshot_pair(RegCyclesLo);
     adds = snapshot_pair(RegAddsLo);
@@ -502,6 +521,7 @@ module tb_esn_mem;
     int mapped;
     logic [3:0] partial_strobes[5] = '{4'h0, 4'h1, 4'h7, 4'hE, 4'h8};
     int unsigned far_unmapped[3] = '{'h200, 'h800, 'hFFC};
+    logic [31:0] after_reset[int unsigned];
     int unsigned read_only[10] = '{
         RegId,
         RegStatus,
@@ -515,9 +535,11 @@ module tb_esn_mem;
         RegSpuBusy0
     };
 
-    // Reset values, high words before their low words, and the unmapped holes
+    // Reset values, high words before their low words, and the unmapped holes. The header's
+    // reset values are compared with the same reads.
     for (int offset = RegSensorLast; offset >= 0; offset -= 4) begin
       apb_access(1'b0, offset, '0, 4'h0, value, slverr);
+      after_reset[offset] = value;
       pattern = esn_reset_reg(offset, mapped);
       if (mapped != 0 && (slverr || value != pattern))
         tb_error($sformatf(
@@ -531,6 +553,7 @@ module tb_esn_mem;
         tb_error($sformatf("read of unmapped 0x%03x: pslverr %0d data 0x%08x", offset, slverr, value
                  ));
     end
+    check_header_resets(after_reset, 1'b0);
     reg_expect(RegId | 3, IdValue, '1, "ID with paddr[1:0] set");
 
     // Read-write registers, reserved bits reading zero
@@ -681,12 +704,41 @@ module tb_esn_mem;
     check_irq_line(snapshot(RegIrqStatus));
   endtask
 
+  // Outcome of a chain that an ABORT was aimed at
+  typedef struct packed {
+    logic [31:0] irq_status;
+    logic [31:0] code;
+    logic [31:0] address;
+    logic [31:0] layers;
+  } stop_outcome_t;
+
+  // Once the chain has ended: no burst open, STATUS idle, then the outcome registers
+  task automatic read_stop_outcome(input string what, output stop_outcome_t outcome);
+    if (!u_memory.idle()) tb_error($sformatf("AXI bursts still in flight after %s", what));
+    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, $sformatf("STATUS after %s", what));
+    reg_read(RegIrqStatus, outcome.irq_status);
+    reg_read(RegErrCode, outcome.code);
+    reg_read(RegErrAddr, outcome.address);
+    reg_read(RegLayersDone, outcome.layers);
+  endtask
+
+  // ABORTED alone with ERR_ADDR zero, and memory outside the stopped layer as the model has it
+  function automatic void check_aborted(input stop_outcome_t outcome, input string what);
+    int mismatches;
+    if (outcome.code != ErrAborted || (outcome.irq_status & IrqChainEnd) != IrqAborted || outcome.address != 0)
+      tb_error($sformatf("%s: code %0d IRQ_STATUS 0x%0x ERR_ADDR 0x%08x, expected ABORTED alone with ERR_ADDR zero",
+                         what, outcome.code, outcome.irq_status, outcome.address));
+    mismatches = esn_scenario_check_partial(outcome.layers);
+    if (mismatches != 0)
+      tb_error($sformatf("%s: %0d bytes differ from the model outside the aborted layer %0d", what, mismatches,
+                         outcome.layers));
+  endfunction
+
   // ABORT in mid-chain, then the same chain again
   task automatic test_abort();
     logic [31:0] expected_layers;
-    logic [31:0] layers;
+    stop_outcome_t outcome;
     int known;
-    int mismatches;
 
     build_chain(0);
     start_chain(CtrlStart);
@@ -697,22 +749,13 @@ module tb_esn_mem;
       $display("[%0d] idle %0d cycles after START, FLUSHING seen", cycle, end_cycle - start_cycle);
     else $display("[%0d] idle %0d cycles after START", cycle, end_cycle - start_cycle);
 
-    if (!u_memory.idle()) tb_error("AXI bursts still in flight after the abort");
-    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after abort");
-    reg_expect(RegIrqStatus, IrqAborted, IrqChainEnd, "IRQ_STATUS after abort");
-    reg_expect(RegErrCode, ErrAborted, '1, "ERR_CODE after abort");
-    reg_expect(RegErrAddr, '0, '1, "ERR_ADDR after abort");
-    reg_read(RegLayersDone, layers);
+    read_stop_outcome("the abort", outcome);
+    check_aborted(outcome, "after the abort");
     expected_layers = esn_expect_reg(RegLayersDone, known);
-    if (known != 0 && layers >= expected_layers)
+    if (known != 0 && outcome.layers >= expected_layers)
       tb_error($sformatf(
-               "LAYERS_DONE %0d after an abort of a %0d-layer chain", layers, expected_layers));
-    mismatches = esn_scenario_check_partial(layers);
-    if (mismatches != 0)
-      tb_error($sformatf(
-               "%0d bytes differ from the model outside the aborted layer %0d", mismatches, layers
-               ));
-    check_reads(layers);
+               "LAYERS_DONE %0d after an abort of a %0d-layer chain", outcome.layers, expected_layers));
+    check_reads(outcome.layers);
     reg_write(RegIrqStatus, IrqMemBits);
 
     start_chain(CtrlStart);
@@ -858,10 +901,7 @@ module tb_esn_mem;
   // differ from the measured one by a cycle or two.
   task automatic aimed_trial(input bit use_reset, input longint unsigned offset, input longint first_abort,
                              input longint unsigned length, input logic [31:0] clean_code);
-    logic [31:0] irq_status;
-    logic [31:0] code;
-    logic [31:0] address;
-    logic [31:0] layers;
+    stop_outcome_t outcome;
     longint unsigned request_cycle;
     bit late;
     bit early;
@@ -892,38 +932,31 @@ module tb_esn_mem;
     reg_write(RegCtrl, CtrlAbort);
     request_cycle = cycle - start_cycle;
     wait_chain_end(1'b1);
-    if (!u_memory.idle()) tb_error("AXI bursts still in flight after the chain ended");
-    reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after the aimed ABORT");
-    reg_read(RegIrqStatus, irq_status);
-    reg_read(RegErrCode, code);
-    reg_read(RegErrAddr, address);
-    reg_read(RegLayersDone, layers);
+    read_stop_outcome("the aimed ABORT", outcome);
     early = request_cycle + AimSlack < length;
     late = request_cycle > length + AimSlack;
     if (first_abort >= 0) early = 1'b1;
     $display("[%0d] ABORT %0d cycles after START%s: code %0d, IRQ_STATUS 0x%0x, LAYERS_DONE %0d", cycle,
-             request_cycle, first_abort >= 0 ? " in the flush of another" : "", code, irq_status, layers);
-    if (code == ErrAborted) begin
+             request_cycle, first_abort >= 0 ? " in the flush of another" : "", outcome.code, outcome.irq_status,
+             outcome.layers);
+    if (outcome.code == ErrAborted) begin
       if (late)
         tb_error($sformatf("ABORT %0d cycles after START, after the chain ended at %0d, reported ABORTED",
                            request_cycle, length));
-      if ((irq_status & IrqChainEnd) != IrqAborted || address != 0)
-        tb_error($sformatf("ABORTED with IRQ_STATUS 0x%0x ERR_ADDR 0x%08x", irq_status, address));
-      if (esn_scenario_check_partial(layers) != 0)
-        tb_error($sformatf("memory differs from the model outside the aborted layer %0d", layers));
+      check_aborted(outcome, $sformatf("ABORT %0d cycles after START", request_cycle));
     end else begin
       if (early && !(clean_code >= 1 && clean_code <= 3))
         tb_error($sformatf("ABORT %0d cycles after START, before the chain ends at %0d, reported code %0d",
-                           request_cycle, length, code));
-      if (code != clean_code)
+                           request_cycle, length, outcome.code));
+      if (outcome.code != clean_code)
         tb_error($sformatf("ABORT %0d cycles after START: code %0d, the chain alone ends with %0d",
-                           request_cycle, code, clean_code));
-      else if (code == 0 && esn_scenario_check() != 0)
+                           request_cycle, outcome.code, clean_code));
+      else if (outcome.code == 0 && esn_scenario_check() != 0)
         tb_error("memory differs from the model after the chain ended before the ABORT");
-      if ((irq_status & IrqChainEnd) != (code == 0 ? IrqDone : IrqError))
-        tb_error($sformatf("code %0d with IRQ_STATUS 0x%0x", code, irq_status));
+      if ((outcome.irq_status & IrqChainEnd) != (outcome.code == 0 ? IrqDone : IrqError))
+        tb_error($sformatf("code %0d with IRQ_STATUS 0x%0x", outcome.code, outcome.irq_status));
     end
-    check_reads(layers);
+    check_reads(outcome.layers);
     reg_write(RegIrqStatus, IrqMemBits);
   endtask
 
@@ -992,10 +1025,7 @@ module tb_esn_mem;
   // end of the hold, then the chain whole. The chain cannot end within the hold, so every ABORT
   // must stop it before any layer is done.
   task automatic test_abort_held_descriptor();
-    logic [31:0] irq_status;
-    logic [31:0] code;
-    logic [31:0] address;
-    logic [31:0] layers;
+    stop_outcome_t outcome;
     longint unsigned request_cycle;
 
     build_chain(0);
@@ -1005,19 +1035,13 @@ module tb_esn_mem;
       reg_write(RegCtrl, CtrlAbort);
       request_cycle = cycle - start_cycle;
       wait_chain_end(1'b1);
-      if (!u_memory.idle()) tb_error("AXI bursts still in flight after the ABORT");
-      reg_expect(RegStatus, '0, StatusBusy | StatusFlushing, "STATUS after the ABORT");
-      reg_read(RegIrqStatus, irq_status);
-      reg_read(RegErrCode, code);
-      reg_read(RegErrAddr, address);
-      reg_read(RegLayersDone, layers);
+      read_stop_outcome("the ABORT", outcome);
       $display("[%0d] ABORT %0d cycles after START with AR held %0d cycles: code %0d, IRQ_STATUS 0x%0x, %0d read bursts",
-               cycle, request_cycle, read_hold, code, irq_status, u_memory.read_bursts);
-      if (code != ErrAborted || (irq_status & IrqChainEnd) != IrqAborted || address != 0 || layers != 0)
-        tb_error($sformatf("ABORT during the held descriptor read: code %0d IRQ_STATUS 0x%0x ERR_ADDR 0x%08x LAYERS_DONE %0d",
-                           code, irq_status, address, layers));
-      if (esn_scenario_check_partial(0) != 0) tb_error("memory changed by a chain aborted before its descriptor");
-      check_reads(layers);
+               cycle, request_cycle, read_hold, outcome.code, outcome.irq_status, u_memory.read_bursts);
+      check_aborted(outcome, "ABORT during the held descriptor read");
+      if (outcome.layers != 0)
+        tb_error($sformatf("ABORT during the held descriptor read: LAYERS_DONE %0d", outcome.layers));
+      check_reads(outcome.layers);
       reg_write(RegIrqStatus, IrqMemBits);
     end
 

@@ -488,7 +488,7 @@ module tb_esn_sensor;
       if (esn_sensor_read_check(m_axi_araddr, 32'(m_axi_arlen) + 1, reader) != 0)
         tb_error($sformatf("read burst at 0x%08x holds data that the running chain must not read", m_axi_araddr));
       if (esn_reads_note(m_axi_araddr, 32'(m_axi_arlen) + 1) != 0)
-        tb_error($sformatf("read burst at 0x%08x runs past the end of a descriptor, table, mask stream or weights",
+        tb_error($sformatf("read burst at 0x%08x breaks the read rules of a descriptor, table, mask stream or weights",
                            m_axi_araddr));
       if (esn_sensor_first_input_read(m_axi_araddr, 32'(m_axi_arlen) + 1, reader) != 0 && chain_writes_open != 0)
         tb_error($sformatf("input read at 0x%08x while %0d writes of the layer before wait for their response",
@@ -621,7 +621,9 @@ module tb_esn_sensor;
 
   always @(posedge clk_i) begin
     int known;
+    int code_known;
     logic [31:0] layers_expected;
+    logic [31:0] code_expected;
     bit chain_end;
     bit write_done;
     logic [31:0] info;
@@ -665,7 +667,9 @@ module tb_esn_sensor;
           tb_error($sformatf("memory differs from the model after chain %0d", running_chain));
         check_class_frame();
         layers_expected = esn_sensor_expect_reg(RegLayersDone, known);
-        check_chain_reads(layers_expected, known != 0, esn_sensor_class_words() != 0);
+        code_expected = esn_sensor_expect_reg(RegErrCode, code_known);
+        check_chain_reads(layers_expected, code_expected, known != 0 && code_known != 0,
+                          esn_sensor_class_words() != 0);
         ended_chain = running_chain;
         for (int unsigned offset = RegStatus; offset <= RegAddsHi; offset += 4) begin
           ended_expected[offset/4] = esn_sensor_expect_reg(offset, known);
@@ -682,10 +686,13 @@ module tb_esn_sensor;
   end
 
   // The descriptors, tables, masks and weights of every layer done, and the class counts of a
-  // frame that was sent, must have been read in full
-  function automatic void check_chain_reads(input int unsigned layers, input bit layers_known, input bit counts_sent);
-    if (!layers_known) tb_error($sformatf("the model gives no LAYERS_DONE for chain %0d, so its reads are unchecked", running_chain));
-    else if (esn_reads_check(layers, int'(counts_sent)) != 0)
+  // frame that was sent, must have been read in full, and nothing past what the outcome allows
+  function automatic void check_chain_reads(input int unsigned layers, input int unsigned code, input bit outcome_known,
+                                            input bit counts_sent);
+    if (!outcome_known)
+      tb_error($sformatf("the model gives no LAYERS_DONE or ERR_CODE for chain %0d, so its reads are unchecked",
+                         running_chain));
+    else if (esn_reads_check(layers, code, int'(counts_sent)) != 0)
       tb_error($sformatf("chain %0d completed %0d layers%s without reading all that they need", running_chain, layers,
                          counts_sent ? " and sent its class frame" : ""));
   endfunction
@@ -926,7 +933,7 @@ module tb_esn_sensor;
           tb_error($sformatf("after the error: LAYERS_DONE %0d, expected %0d", layers_done, stopped_layers_expected));
         if (stopped_layers_expected >= 0 ? esn_sensor_check_chain() != 0 : esn_sensor_check_partial(layers_done) != 0)
           tb_error("memory outside the stopped layer differs from the model");
-        if (esn_reads_check(layers_done, 0) != 0)
+        if (esn_reads_check(layers_done, error_code, 0) != 0)
           tb_error($sformatf("the stopped chain completed %0d layers without reading all that they need", layers_done));
         if (stopped_code == ErrAborted && abort_in_class
             && (class_last_seen || class_words.size() > class_words_at_abort + 1))
