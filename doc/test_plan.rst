@@ -361,7 +361,9 @@ with what their logs show.
    * - Bad row pointer tables
      - ``top_err_masktable``
      - ``test-top``
-     - Decreasing entries and a row with more than ``W_out`` entries
+     - Decreasing entries, a row with more than ``W_out`` entries, and
+       tables on layer 0 and layer 1 whose entries keep their row counts
+       but are all 2^15 or more (``large``)
    * - Registers and control
      - ``top_regs``, ``top_busy``, ``top_repeat``, and every chain
      - ``test-top``
@@ -507,6 +509,20 @@ matrices took 512 of the list's 2,787 seconds of test time (from the start
 of each log to its status file). The longest of them are
 ``top_abort_states`` (110 s, 217 aimed aborts) and ``top_reset_states``
 (100 s, 217 aimed resets), and ``top_matrix_short_k7`` (98 s).
+
+The changes to the structure read check, the header's reset values, the
+shared ABORT read-out and ``top_next_err_dropped`` were run on the tests they
+touch: ``top_regs``, ``top_header``, ``top_next_err_dropped``,
+``top_err_masktable``, ``top_abort``, ``top_abort_states``,
+``top_abort_write``, ``top_abort_early``, ``top_abort_next``,
+``top_abort_desc_held``, ``top_abort_streamed_k7``, ``top_next_read_err``,
+``top_next_masktable``, ``top_next_desc``, ``top_err_desc``,
+``top_err_desc_read``, ``top_err_read``, ``top_err_write``, ``top_smoke``
+and ``top_layer_change`` (``make tb-result-<test>`` for each). All of them
+passed. In every chain of these runs each descriptor, row pointer table,
+mask stream and weight block of the layers done was read exactly once
+(``esn_reads: full reads per structure``), which the interface allows but
+does not require.
 
 A layer is streamed when its weights do not stay resident for a pass
 (``ceil(C_in / 16) * k^2`` above 128), for example ``C_in = 48`` with a 7 x 7

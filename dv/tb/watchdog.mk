@@ -40,7 +40,7 @@ WATCHDOG_top_err_streamed := 138000
 WATCHDOG_top_err_desc := 30000
 WATCHDOG_top_err_shape := 28000
 WATCHDOG_top_err_malformed := 39000
-WATCHDOG_top_err_masktable := 19000
+WATCHDOG_top_err_masktable := 38000
 WATCHDOG_perf_target := 83000
 WATCHDOG_perf_skew := 114000
 WATCHDOG_top_ext_chains := 57000
@@ -50,6 +50,7 @@ WATCHDOG_top_abort_streamed_write := 73000
 WATCHDOG_top_review_r2 := 49000
 WATCHDOG_top_abort_desc_held := 6000
 WATCHDOG_top_err_desc_read := 21000
+WATCHDOG_top_next_err_dropped := 53000
 
 # esn_mem list, not run: the testbench default
 WATCHDOG_top_review_r3 := 2000000
