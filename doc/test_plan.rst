@@ -510,19 +510,17 @@ of each log to its status file). The longest of them are
 ``top_abort_states`` (110 s, 217 aimed aborts) and ``top_reset_states``
 (100 s, 217 aimed resets), and ``top_matrix_short_k7`` (98 s).
 
-The changes to the structure read check, the header's reset values, the
-shared ABORT read-out and ``top_next_err_dropped`` were run on the tests they
-touch: ``top_regs``, ``top_header``, ``top_next_err_dropped``,
-``top_err_masktable``, ``top_abort``, ``top_abort_states``,
-``top_abort_write``, ``top_abort_early``, ``top_abort_next``,
-``top_abort_desc_held``, ``top_abort_streamed_k7``, ``top_next_read_err``,
-``top_next_masktable``, ``top_next_desc``, ``top_err_desc``,
-``top_err_desc_read``, ``top_err_read``, ``top_err_write``, ``top_smoke``
-and ``top_layer_change`` (``make tb-result-<test>`` for each). All of them
-passed. In every chain of these runs each descriptor, row pointer table,
-mask stream and weight block of the layers done was read exactly once
-(``esn_reads: full reads per structure``), which the interface allows but
-does not require.
+With the stricter structure read check, the header's reset values, the
+shared ``ABORT`` read-out, ``top_next_err_dropped`` and the ``large`` tables
+of ``top_err_masktable``, ``make test-top`` ran 67 tests: 66 passed and
+``perf_target`` failed as known (0.342 of the peak, 20,627 cycles), in 18
+minutes on a lightly loaded machine. ``make test-sensor`` passed all 27
+tests in 17 minutes. In these runs every descriptor, row pointer table,
+mask stream and weight block of the layers done was read exactly once per
+use (``esn_reads: full reads per structure``), except in chain 1 of
+``top_maps_1x1``, a streamed layer (``C_in = 128``, ``k = 5``, ``T = 8``)
+whose 200 weight blocks were each read four times. The interface allows
+both.
 
 A layer is streamed when its weights do not stay resident for a pass
 (``ceil(C_in / 16) * k^2`` above 128), for example ``C_in = 48`` with a 7 x 7
