@@ -530,7 +530,7 @@ int esn_reads_check(unsigned int layers_done, unsigned int err_code, int counts_
     printf("%s %u to %u of %u %s", separator, kind->least, kind->most, kind->structures, names[index]);
     separator = ",";
   }
-  printf("\n");
+  printf("%s\n", *separator == ':' ? ": no structure of a layer done" : "");
   reads.ended = USE_NONE;
   return failures;
 }
