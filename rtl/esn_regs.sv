@@ -95,6 +95,7 @@ module esn_regs
   logic [31:0] prdata_q;
   logic pslverr_q;
   logic [9:0] word;
+  logic [9:0] write_word_q;
   logic word_mapped;
   logic binner_window;
   logic write_fire;
@@ -149,9 +150,20 @@ module esn_regs
 
   // A write with a partial strobe changes nothing and answers with pslverr
   assign write_partial = apb_pwrite_i && (apb_pstrb_i != 4'hF);
-  assign write_fire = apb_psel_i && apb_penable_i && pready_q && apb_pwrite_i && word_mapped
-      && !write_partial;
-  assign write_ctrl = write_fire && (word == RegCtrl);
+
+  // Writes take the word and the slave error decoded in the first access cycle, because
+  // PADDR arrives late in the cycle and START resets every status counter. PADDR is stable
+  // over both access cycles, so the decode is the same.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_word_q <= '0;
+    end else if (access_first) begin
+      write_word_q <= word;
+    end
+  end
+
+  assign write_fire = apb_psel_i && apb_penable_i && pready_q && apb_pwrite_i && !pslverr_q;
+  assign write_ctrl = write_fire && (write_word_q == RegCtrl);
 
   // START and ABORT
   assign start_accept = write_ctrl && apb_pwdata_i[0] && !seq_regs_busy_i;
@@ -169,7 +181,7 @@ module esn_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_base_q <= '0;
-    end else if (write_fire && (word == RegChainBase)) begin
+    end else if (write_fire && (write_word_q == RegChainBase)) begin
       chain_base_q <= {apb_pwdata_i[31:4], 4'h0};
     end
   end
@@ -187,7 +199,7 @@ module esn_regs
     irq_set[IrqStream] = stream_event;
     irq_set[IrqClass] = bin_regs_class_i;
     irq_clear = '0;
-    if (write_fire && (word == RegIrqStatus)) begin
+    if (write_fire && (write_word_q == RegIrqStatus)) begin
       irq_clear = apb_pwdata_i[IrqBits-1:0];
     end
     // A result that meets its own acknowledgement is not an overrun
@@ -196,7 +208,7 @@ module esn_regs
     irq_status_d = ((irq_status_q & ~irq_clear) | irq_set) & IrqImplemented;
   end
 
-  assign irq_enable_write = write_fire && (word == RegIrqEnable);
+  assign irq_enable_write = write_fire && (write_word_q == RegIrqEnable);
   assign irq_enable_d = irq_enable_write ? apb_pwdata_i[IrqBits-1:0] & IrqImplemented
       : irq_enable_q;
 
@@ -330,7 +342,7 @@ module esn_regs
 
   // Binner window, decoded by the binner itself
   assign binner_window = HasBinner && (word[9:5] == RegBinnerFirst[9:5]);
-  assign regs_bin_write_o = write_fire && binner_window;
+  assign regs_bin_write_o = write_fire && HasBinner && (write_word_q[9:5] == RegBinnerFirst[9:5]);
   assign regs_bin_index_o = word[4:0];
 
   // Chain end values for the result copy. They are the values the registers take at the end of

@@ -170,7 +170,13 @@ module esn_sbuf_loader
   logic [SumWidth-1:0] header_sum_s2;
   logic [BitsWidth-1:0] header_bits_s2;
   logic [PacketLenWidth:0] header_need_s2;
-  logic header_fail_s2;
+  logic header_valid_s3;
+  logic header_slot_s3;
+  logic [RowIndexWidth-1:0] header_row_s3;
+  logic [PacketLenWidth-1:0] header_length_s3;
+  logic header_count_ok_s3;
+  logic [PacketLenWidth:0] header_need_s3;
+  logic header_fail_s3;
 
   logic [TableBeatsWidth-1:0] table_beat_q;
   sbuf_addr_t table_addr;
@@ -201,8 +207,8 @@ module esn_sbuf_loader
           offset: check_loader_row_offset_i
       };
     end
-    if (header_fail_s2) begin
-      rows_q[header_slot_s2][header_row_s2].pass <= 1'b0;
+    if (header_fail_s3) begin
+      rows_q[header_slot_s3][header_row_s3].pass <= 1'b0;
     end
     if (check_loader_pass_valid_i) begin
       passes_q[fill_slot_q][check_loader_pass_index_i] <= '{
@@ -432,15 +438,46 @@ module esn_sbuf_loader
     end
   end
 
+  // The packet length a header needs takes its own stage, since the code width comes from the
+  // widely shared layer settings. The compare follows in stage 3.
   assign header_bits_s2 = BitsWidth'(header_sum_s2) * BitsWidth'(seq_all_cfg_i.in_code_width);
   assign header_need_s2 = (PacketLenWidth + 1)'((header_bits_s2 + BitsWidth'(127)) >> 7) + 1'b1;
-  assign header_fail_s2 = header_valid_s2 &&
-      (!header_count_ok_s2 || header_need_s2 > (PacketLenWidth + 1)'(header_length_s2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_valid_s3 <= 1'b0;
+      header_slot_s3 <= 1'b0;
+      header_row_s3 <= '0;
+      header_length_s3 <= '0;
+      header_count_ok_s3 <= 1'b0;
+      header_need_s3 <= '0;
+    end else if (core_all_clear_i) begin
+      header_valid_s3 <= 1'b0;
+      header_slot_s3 <= 1'b0;
+      header_row_s3 <= '0;
+      header_length_s3 <= '0;
+      header_count_ok_s3 <= 1'b0;
+      header_need_s3 <= '0;
+    end else begin
+      header_valid_s3 <= header_valid_s2;
+      if (header_valid_s2) begin
+        header_slot_s3 <= header_slot_s2;
+        header_row_s3 <= header_row_s2;
+        header_length_s3 <= header_length_s2;
+        header_count_ok_s3 <= header_count_ok_s2;
+        header_need_s3 <= header_need_s2;
+      end
+    end
+  end
+
+  assign header_fail_s3 = header_valid_s3 &&
+      (!header_count_ok_s3 || header_need_s3 > (PacketLenWidth + 1)'(header_length_s3));
 
   // Row table, once every header of the window has been checked
   assign table_addr = ring_add(base_q[table_slot_q], WindowBeatsWidth'(table_beat_q));
   assign table_ready = slot_state_q[table_slot_q] == SlotReceived &&
-      !(header_valid_s2 && header_slot_s2 == table_slot_q);
+      !(header_valid_s2 && header_slot_s2 == table_slot_q) &&
+      !(header_valid_s3 && header_slot_s3 == table_slot_q);
   assign table_push = table_ready && !beat_packet && ring_loader_bank_room_i[table_addr[$clog2(
       SbufBanks
   )-1:0]];
@@ -538,7 +575,7 @@ module esn_sbuf_loader
     end else begin
       logic [PendingWidth-1:0] total;
       total = malformed_pending_q + PendingWidth'(check_loader_malformed_i) +
-          PendingWidth'(header_fail_s2);
+          PendingWidth'(header_fail_s3);
       malformed_pulse_q   <= total != '0;
       malformed_pending_q <= total - PendingWidth'(total != '0);
     end
@@ -547,6 +584,6 @@ module esn_sbuf_loader
   assign sbuf_regs_malformed_row_o = malformed_pulse_q;
 
   assign loader_idle_o = slot_state_q == {Slots{SlotFree}} && !req_valid_q && kind_count_q == '0 &&
-      !header_valid_s2 && malformed_pending_q == '0 && !malformed_pulse_q && occupancy_q == '0;
+      !header_valid_s2 && !header_valid_s3 && malformed_pending_q == '0 && !malformed_pulse_q && occupancy_q == '0;
 
 endmodule

@@ -688,7 +688,21 @@ module esn_seq
   assign seq_regs_error_code_o = err_code_q;
   assign seq_regs_error_addr_o = err_addr_q;
   assign seq_dma_flush_o = (state_q == SeqFlush);
-  assign seq_all_clear_o = (state_q == SeqClear);
+
+  // The clear reaches every unit of the core and the groups, so it leaves a flop of its own,
+  // loaded from the next state, rather than a decode of the state. It still lasts exactly the
+  // cycle in SeqClear.
+  logic clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= (state_d == SeqClear);
+    end
+  end
+
+  assign seq_all_clear_o = clear_q;
 
   esn_tiler u_tiler (
       .clk_i                          (clk_i),

@@ -140,7 +140,7 @@ module esn_wfetch
   // in flight. The block a burst continues was checked with its first burst.
   logic [SpusPerGroup-1:0][WbufBlocks-1:0] filling_q;
   logic [SpusPerGroup-1:0][WbufBlocks-1:0] filling_set;
-  logic [SpusPerGroup-1:0][WbufBlocks-1:0] filling_clear;
+  logic [SpusPerGroup-1:0][WbufBlocks-1:0] filling_clear_q;
 
   always_comb begin
     next_slots_free = 1'b1;
@@ -159,23 +159,13 @@ module esn_wfetch
     end
   end
 
-  // Cleared one cycle after the write of beat 8, when the SPU shows the slot valid
-  always_comb begin
-    filling_clear = '0;
-    for (int spu = 0; spu < SpusPerGroup; spu++) begin
-      if (wfetch_spu_write_valid_o[spu] && wfetch_spu_write_o.beat == beat_index_t'(LastBeat)) begin
-        filling_clear[spu][wfetch_spu_write_o.slot] = 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filling_q <= '0;
     end else if (core_all_clear_i) begin
       filling_q <= '0;
     end else begin
-      filling_q <= (filling_q & ~filling_clear) | (next_issue ? filling_set : '0);
+      filling_q <= (filling_q & ~filling_clear_q) | (next_issue ? filling_set : '0);
     end
   end
 
@@ -295,14 +285,31 @@ module esn_wfetch
   end
 
   // W-Buffer write stage
+  // The write valid drives the write masks of every W-Buffer RAM tile in the group, several pF
+  // that nothing buffers before placement. Our own bookkeeping therefore reads separate flops,
+  // the filling clears already decoded by slot and the write stage's busy bit.
+  logic write_busy_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wfetch_spu_write_valid_o <= '0;
+      write_busy_q <= 1'b0;
+      filling_clear_q <= '0;
     end else if (core_all_clear_i) begin
       wfetch_spu_write_valid_o <= '0;
+      write_busy_q <= 1'b0;
+      filling_clear_q <= '0;
     end else begin
       wfetch_spu_write_valid_o <= '0;
-      if (dma_wfetch_read_valid_i) wfetch_spu_write_valid_o[ret_block[0]] <= 1'b1;
+      write_busy_q <= dma_wfetch_read_valid_i;
+      filling_clear_q <= '0;
+      if (dma_wfetch_read_valid_i) begin
+        wfetch_spu_write_valid_o[ret_block[0]] <= 1'b1;
+        // Cleared one cycle after the write of beat 8, when the SPU shows the slot valid
+        if (ret_beat == beat_index_t'(LastBeat)) begin
+          filling_clear_q[ret_block[0]][ret_block[WbufSlotWidth:1]] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -315,6 +322,6 @@ module esn_wfetch
   end
 
   assign wfetch_seq_idle_o = (cmd_state_q == CmdIdle) && !queue_valid && !ret_active_q
-      && (outstanding_q == '0) && (wfetch_spu_write_valid_o == '0);
+      && (outstanding_q == '0) && !write_busy_q;
 
 endmodule

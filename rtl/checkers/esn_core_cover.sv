@@ -218,6 +218,13 @@ module esn_core_cover
     layer_open = 1'b0;
   end
 
+  // The loader checks a header's length one stage after its sum
+  logic [11:0] header_sum_q;
+
+  always @(posedge clk_i) begin
+    header_sum_q <= header_sum_i;
+  end
+
   always @(posedge clk_i) begin
     if (!rst_ni || layer_start_i) begin
       layer_codewords = 0;
@@ -225,7 +232,7 @@ module esn_core_cover
       layer_open = rst_ni;
     end else begin
       if (header_valid_i && !header_fail_i) begin
-        layer_codewords += longint'(header_sum_i);
+        layer_codewords += longint'(header_sum_q);
         layer_headers++;
       end
       if (flush_start_i) begin

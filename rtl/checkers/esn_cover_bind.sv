@@ -16,8 +16,8 @@ module esn_cover_bind;
       .abort_i         (u_regs.write_ctrl && u_regs.apb_pwdata_i[1]),
       .mbuf_load_fire_i(seq_mbuf_load_valid && mbuf_seq_load_ready),
       .mbuf_load_i     (seq_mbuf_load),
-      .header_valid_i  (u_sbuf.u_loader.header_valid_s2),
-      .header_fail_i   (u_sbuf.u_loader.header_fail_s2),
+      .header_valid_i  (u_sbuf.u_loader.header_valid_s3),
+      .header_fail_i   (u_sbuf.u_loader.header_fail_s3),
       .header_sum_i    (u_sbuf.u_loader.header_sum_s2),
       .spu_events_i    (spu_regs_events),
       .spu_ctx_i       ({
