@@ -90,6 +90,9 @@ copy inside the sequencer, which can already hold the next layer.
 ``core_all_clear`` is a one-cycle pulse from the sequencer that returns every
 unit's control state to its reset value (it ends a flush). Units must treat
 it exactly like a reset of their control flops; RAM contents are left alone.
+The pulse leaves a flop of its own in the sequencer, loaded when the next
+state is the clear state, because it reaches nearly every control flop of the
+core and the groups.
 An offer on a valid and ready handshake between units therefore ends at a
 clear as it would at a reset. A unit may drop valid in the cycle after the
 clear even though the offer was not taken, and the bound checkers do not
@@ -270,7 +273,12 @@ The weight fetcher reads a command's blocks in 16-beat bursts, steers block
 A slot becomes valid in the SPU when its beat 8 is written and free when the
 SPU releases it. The fetcher also keeps its own filling bit per slot, because
 a slot still shows free in the SPU while an earlier request's block for it is
-in flight. At most 12 weight reads are outstanding.
+in flight. The filling bit is cleared in the cycle after beat 8 is written,
+which is the first cycle in which the SPU shows the slot valid. The write
+valid to the group drives the write mask of every W-Buffer RAM tile (3.2 pF at
+the group's pin in its timing model), so the fetcher takes the clear and its
+own idle state from separate flops of the write stage and leaves that net to
+the group port alone. At most 12 weight reads are outstanding.
 
 An SPU whose group has no entries in the context's tile
 (``group_entries[g] == 0``) or does not exist runs no pairs for that item.
@@ -287,7 +295,13 @@ merging rows that are adjacent in DRAM into one request. A window occupies
 0 in bits [31:0]) followed by the packets of the rows that passed. The row
 table gives each row's ring address and length. It is written last, after
 the header checks, and the item becomes visible to the SPUs only when the
-whole window is in the ring. The loader waits for free ring space for the
+whole window is in the ring. A packet header is checked in three stages
+from the cycle its beat arrives. The first sums the codeword counts and
+compares each with the row width, the second multiplies the sum by the code
+width into the packet length it needs, and the third compares that with the
+length in the directory entry. A failing row is dropped from the table, so
+the table of a window waits until no header of that window is in the last two
+stages. The loader waits for free ring space for the
 whole window before it requests any packet.
 
 Each SPU takes items in order from its own pointer into a 16-entry item queue
