@@ -687,21 +687,25 @@ module esn_seq
   assign seq_regs_error_o = (state_q == SeqReport);
   assign seq_regs_error_code_o = err_code_q;
   assign seq_regs_error_addr_o = err_addr_q;
-  assign seq_dma_flush_o = (state_q == SeqFlush);
 
-  // The clear reaches every unit of the core and the groups, so it leaves a flop of its own,
-  // loaded from the next state, rather than a decode of the state. It still lasts exactly the
-  // cycle in SeqClear.
+  // The flush gates every read return of the DMA, which writes the M-Buffer's beat RAM and
+  // steps its ring counters, and the clear reaches every unit of the core and the groups. Both
+  // therefore leave flops of their own, loaded from the next state, rather than decodes of the
+  // state. They still match the cycles in SeqFlush and SeqClear.
+  logic flush_q;
   logic clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      flush_q <= 1'b0;
       clear_q <= 1'b0;
     end else begin
+      flush_q <= (state_d == SeqFlush);
       clear_q <= (state_d == SeqClear);
     end
   end
 
+  assign seq_dma_flush_o = flush_q;
   assign seq_all_clear_o = clear_q;
 
   esn_tiler u_tiler (
