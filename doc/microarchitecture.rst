@@ -742,7 +742,8 @@ Flush
 ~~~~~
 
 On an AXI error, a mask table error or an abort, the sequencer raises
-``seq_dma_flush``. The DMA stops accepting client requests and issuing
+``seq_dma_flush``, which like the clear comes from a flop loaded from the
+sequencer's next state, since it gates every read return. The DMA stops accepting client requests and issuing
 bursts, drops returning read data, completes the bursts already issued and
 reports idle. In ``esn_sensor`` the flush also waits for a class word already
 on the port to be taken. The sequencer then pulses ``core_all_clear``, every unit
