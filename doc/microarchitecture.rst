@@ -999,6 +999,17 @@ with the drivers as synthesized (``CORNERS=WC ESN_TIMING_REPAIR=0``) passed
 ``CORNERS`` names one corner, and a top needs a machine with more than 16 GB free
 for its timing step.
 
+With the groups as timing models (``make timing-esn_mem``) the top's own
+logic is about 221,000 cells, and its timing step sizes the drivers at both
+corners within 1.5 GB. Before placement the resizer only resizes cells and
+inserts no buffers, so a net with a large load keeps one driver. In the model
+a group's input pin carries the capacitance of everything it drives inside
+the group. ``wfetch_spu_write_valid_i`` reaches the write mask of every
+W-Buffer RAM tile of its SPU and shows 3.2 pF, and ``mbuf_group_entry_valid_i``
+shows 0.58 pF. A flop in the core that drives such a pin, or a gate that drives
+the write mask of a large RAM of the core directly, therefore shows the full
+slew of that load.
+
 The flow refuses an array over 4,096 bits that is not a RAM wrapper. Two
 arrays exceed that and are not RAMs: the S-Buffer loader's double buffer of
 run state (2 x 2,592 bits) and the ring's per-bank write queues (8 x 552

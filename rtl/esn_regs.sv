@@ -96,6 +96,7 @@ module esn_regs
   logic pslverr_q;
   logic [9:0] word;
   logic [9:0] write_word_q;
+  logic start_write_q;
   logic word_mapped;
   logic binner_window;
   logic write_fire;
@@ -162,11 +163,23 @@ module esn_regs
     end
   end
 
+  // A START write is recognized in the first access cycle as well, because the chain start
+  // resets every status register and counter. PWRITE and PWDATA are held until pready.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_write_q <= 1'b0;
+    end else begin
+      start_write_q <= access_first && apb_pwrite_i && word_mapped && !write_partial
+          && (word == RegCtrl) && apb_pwdata_i[0];
+    end
+  end
+
   assign write_fire = apb_psel_i && apb_penable_i && pready_q && apb_pwrite_i && !pslverr_q;
   assign write_ctrl = write_fire && (write_word_q == RegCtrl);
 
   // START and ABORT
-  assign start_accept = write_ctrl && apb_pwdata_i[0] && !seq_regs_busy_i;
+  assign start_accept = apb_psel_i && apb_penable_i && pready_q && start_write_q
+      && !seq_regs_busy_i;
   assign abort_accept = write_ctrl && apb_pwdata_i[1] && seq_regs_busy_i;
   assign regs_seq_abort_o = abort_accept;
 
