@@ -90,6 +90,9 @@ copy inside the sequencer, which can already hold the next layer.
 ``core_all_clear`` is a one-cycle pulse from the sequencer that returns every
 unit's control state to its reset value (it ends a flush). Units must treat
 it exactly like a reset of their control flops; RAM contents are left alone.
+The pulse leaves a flop of its own in the sequencer, loaded when the next
+state is the clear state, because it reaches nearly every control flop of the
+core and the groups.
 An offer on a valid and ready handshake between units therefore ends at a
 clear as it would at a reset. A unit may drop valid in the cycle after the
 clear even though the offer was not taken, and the bound checkers do not
@@ -270,7 +273,12 @@ The weight fetcher reads a command's blocks in 16-beat bursts, steers block
 A slot becomes valid in the SPU when its beat 8 is written and free when the
 SPU releases it. The fetcher also keeps its own filling bit per slot, because
 a slot still shows free in the SPU while an earlier request's block for it is
-in flight. At most 12 weight reads are outstanding.
+in flight. The filling bit is cleared in the cycle after beat 8 is written,
+which is the first cycle in which the SPU shows the slot valid. The write
+valid to the group drives the write mask of every W-Buffer RAM tile (3.2 pF at
+the group's pin in its timing model), so the fetcher takes the clear and its
+own idle state from separate flops of the write stage and leaves that net to
+the group port alone. At most 12 weight reads are outstanding.
 
 An SPU whose group has no entries in the context's tile
 (``group_entries[g] == 0``) or does not exist runs no pairs for that item.
@@ -287,7 +295,13 @@ merging rows that are adjacent in DRAM into one request. A window occupies
 0 in bits [31:0]) followed by the packets of the rows that passed. The row
 table gives each row's ring address and length. It is written last, after
 the header checks, and the item becomes visible to the SPUs only when the
-whole window is in the ring. The loader waits for free ring space for the
+whole window is in the ring. A packet header is checked in three stages
+from the cycle its beat arrives. The first sums the codeword counts and
+compares each with the row width, the second multiplies the sum by the code
+width into the packet length it needs, and the third compares that with the
+length in the directory entry. A failing row is dropped from the table, so
+the table of a window waits until no header of that window is in the last two
+stages. The loader waits for free ring space for the
 whole window before it requests any packet.
 
 Each SPU takes items in order from its own pointer into a 16-entry item queue
@@ -736,7 +750,8 @@ Flush
 ~~~~~
 
 On an AXI error, a mask table error or an abort, the sequencer raises
-``seq_dma_flush``. The DMA stops accepting client requests and issuing
+``seq_dma_flush``, which like the clear comes from a flop loaded from the
+sequencer's next state, since it gates every read return. The DMA stops accepting client requests and issuing
 bursts, drops returning read data, completes the bursts already issued and
 reports idle. A client request that waits when the flush begins stays up
 until the clear, like any other offer. The sequencer's descriptor request is
@@ -1014,6 +1029,17 @@ with the drivers as synthesized (``CORNERS=WC ESN_TIMING_REPAIR=0``) passed
 12 GB. ``syn/timing.tcl`` therefore times setup and hold in separate runs when
 ``CORNERS`` names one corner, and a top needs a machine with more than 16 GB free
 for its timing step.
+
+With the groups as timing models (``make timing-esn_mem``) the top's own
+logic is about 221,000 cells, and its timing step sizes the drivers at both
+corners within 1.5 GB. Before placement the resizer only resizes cells and
+inserts no buffers, so a net with a large load keeps one driver. In the model
+a group's input pin carries the capacitance of everything it drives inside
+the group. ``wfetch_spu_write_valid_i`` reaches the write mask of every
+W-Buffer RAM tile of its SPU and shows 3.2 pF, and ``mbuf_group_entry_valid_i``
+shows 0.58 pF. A flop in the core that drives such a pin, or a gate that drives
+the write mask of a large RAM of the core directly, therefore shows the full
+slew of that load.
 
 The flow refuses an array over 4,096 bits that is not a RAM wrapper. Two
 arrays exceed that and are not RAMs: the S-Buffer loader's double buffer of
