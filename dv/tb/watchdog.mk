@@ -51,6 +51,7 @@ WATCHDOG_top_review_r2 := 49000
 WATCHDOG_top_abort_desc_held := 6000
 WATCHDOG_top_err_desc_read := 21000
 WATCHDOG_top_next_err_dropped := 53000
+WATCHDOG_top_abort_desc_wait := 28000
 
 # esn_mem list, not run: the testbench default
 WATCHDOG_top_review_r3 := 2000000
@@ -70,7 +71,6 @@ WATCHDOG_top_matrix_short_k1 := 2000000
 WATCHDOG_top_matrix_short_k3 := 2000000
 WATCHDOG_top_matrix_short_k5 := 2000000
 WATCHDOG_top_matrix_short_k7 := 2000000
-WATCHDOG_top_abort_desc_wait := 2000000
 
 # esn_mem long list
 WATCHDOG_top_channels_512 := 577000
