@@ -10,3 +10,17 @@ if {[info procs orfs_repair_timing_helper] eq ""} {
     orfs_repair_timing_helper -max_buffer_percent 100 {*}$args
   }
 }
+
+# Detailed placement may move a cell across the whole core
+#
+# The hold buffers of a port cluster next to its pin, and the default window of 500 sites by
+# 100 rows leaves some of them without a legal site although the core has room.
+if {[info procs orfs_detailed_placement] eq ""} {
+  rename detailed_placement orfs_detailed_placement
+  proc detailed_placement {args} {
+    if {"-max_displacement" ni $args} {
+      lappend args -max_displacement {3000 600}
+    }
+    orfs_detailed_placement {*}$args
+  }
+}
