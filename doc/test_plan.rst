@@ -72,8 +72,8 @@ Structure            Extent                          Beats that must be read
 ===================  ==============================  ================================
 Descriptor           8 beats                         beats 0 to 4, which hold every
                                                      field
-Row pointer table    ``ceil((H_out + 1) / 4)`` beats every beat
-                     per output block
+Row pointer table    ``ceil((H_out + 1) / 4)``       every beat
+                     beats per output block
 Mask entries         from entry ``rowptr[0]`` to     every beat
                      entry ``rowptr[H_out] - 1`` of
                      the block's stream

@@ -93,33 +93,41 @@ run side by side in `JOBS` slots, and each part prints its own summary line.
 Most of the time of `make test` goes into the two top-level testbench builds.
 Verilator's conversion of the full design is single-threaded, and nearly 90%
 of the C++ it writes (139 MB for `esn_mem`) is specialized per instance, so
-each of the 64 gap decoders gets its own copy. `make tb-build` took 7 min 40 s
-and `make sensor-build` 8 min 39 s with `JOBS=2` on a loaded machine, each
-with a 2.1 GB peak. The evaluation code is compiled
+each of the 64 gap decoders gets its own copy. `make tb-build COVERAGE=0` took
+7 min 40 s and `make sensor-build COVERAGE=0` 8 min 39 s with `JOBS=2` on a
+loaded machine, each with a 2.1 GB peak. With line and branch coverage,
+`make sensor-build` took 18 min 4 s (1,038 s of CPU time, 1.94 GB peak) with
+`JOBS=2` at a load of about 10. The evaluation code is compiled
 with `-O1` instead of Verilator's default `-Os`, which took about 20% off the
 compile time of one evaluation unit when both settings were compiled side by
 side (`make tb-build`, 117 s against 93 s of CPU time); simulation times did
 not change beyond the noise. Hierarchical verilation, with one verilated SPU
 or group serving every instance, does not build today (see the known issues).
 
-`make mutants` runs the deliberate one-line faults of
-`dv/mutants/mutants.tsv` (97 rows, at least two in every unit of both tops),
-each on a copy of the sources, against the testbench that should catch it,
-and `make mutants-ci` runs the rows marked for CI. Those rows take their job
-slots from the same pool as the rest of the command. The test plan describes
-the table and its results.
+`make mutants` runs the deliberate one-line faults of `dv/mutants/mutants.tsv`
+(97 rows, at least two in every unit of both tops), each on a copy of the
+sources, against the testbench that should catch it, and `make mutants-ci`
+runs the rows marked for CI. Those rows take their job slots from the same
+pool as the rest of the command. Of the 97 rows, 85 are killed by their test,
+10 are proved equivalent and 2 are waived. The eight rows of the wiring tops
+(m89 to m94, m107 and m108) each build a whole top-level testbench or need a
+proof over a whole top, 12 to 40 minutes a row, so they are outside
+`mutants-ci`. The test plan describes the table and its results.
 
 `make test` ends with `make cover-report`, which sums the functional cover
 points that the bound cover modules of both tops print and fails when a
-required point has no hit. `make formal` runs the SymbiYosys proofs of
-`dv/formal/` at four streams and two contexts: fourteen tasks, each capped at
-ten minutes, `JOBS` at a time, all of which must end proved or reach their
-covers. `make coverage` builds every testbench with Verilator's line, branch
-and toggle coverage at its usual optimization, runs `make test` with it and
-prints a per-unit summary against 90% of lines and of branches.
-`make pnr-<block>` lays out one block through the OpenROAD flow and prints its
-figures. Neither of these two is part of the test command (see the known
-issues).
+required point has no hit, and with `make coverage`, which merges the line and
+branch coverage that the same runs wrote and fails when an RTL unit is below
+90% of its lines or of its branches. Every testbench is built with Verilator's
+line coverage, which includes its branch points, at its usual optimization
+(`COVERAGE=0` builds without it and skips the summary). A point counts as hit
+when any instance of its module hit it. Lines are left out of a unit's count
+only through `dv/cover/coverage_waivers.tsv`, each range with its reason.
+`make formal` runs the SymbiYosys proofs of `dv/formal/` at four streams and
+two contexts: fourteen tasks, each capped at ten minutes, `JOBS` at a time, all
+of which must end proved or reach their covers. `make pnr-<block>` lays out
+one block through the OpenROAD flow and prints its figures. It is not part of
+the test command (see the known issues).
 
 ## Measured results
 
@@ -204,26 +212,41 @@ group's own report and the top's report together cover the whole design.
 
 | Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
 |---|---|---|---|---|
-| `esn_spu` | 387,862 | 140 | +234 ps | `make synth-esn_spu`, before the fetch walker kept its row table |
+| `esn_spu` | 328,123 | 156 | -93 ps, TNS -11,970 ps over 251 endpoints (hold -80 ps at BC) | `make synth-esn_spu` (1 h 2 min, 1.8 GB), before the decoder's head valid flops |
+| `esn_spu`, mapped unit by unit | 332,565 | 156 | -30 ps, TNS -1,293 ps over 108 endpoints, all in the accumulator (hold -80 ps at BC) | `make synth-esn_spu SYNTH_HIERARCHICAL=1`, with the head valid flops |
+| `esn_gap_decoder` | 11,532 | 2 | +440 ps (hold -80 ps at BC) | `make synth-esn_gap_decoder` |
 | `esn_neuron` | 32,530 | 16 | +47 ps (hold -80 ps at BC) | `make synth-esn_neuron` |
 | `esn_accum` | 153,560 | 128 | +70 ps (hold -33 ps at BC) | `make synth-esn_accum` |
 | `esn_commit` | 25,200 | 4 | +822 ps (hold -80 ps at BC) | `make synth-esn_commit` |
 | `esn_gap_encoder` | 69,989 | 0 | +1 ps | `make synth-esn_gap_encoder` |
 | `esn_binner` | 50,950 | 8 | +147 ps | `make synth-esn_binner` |
-| `esn_group` | 808,410 | 332 | -55 ps, TNS -11,632 ps over 1,040 endpoints (hold -80 ps at BC) | `make timing-model-esn_group` |
-| `esn_mem` | 3,454,004 | 1,388 | -5,129 ps, TNS -1,876,072 ps over 687 endpoints (hold -52 ps at BC) | `make timing-esn_mem` (the group by its model) |
-| `esn_sensor` | 3,421,264 | 1,392 | not timed | `make synth-esn_sensor` (synthesis and assembly only), on an older design |
+| `esn_group` | 808,410 | 332 | -55 ps, TNS -11,632 ps over 1,040 endpoints (hold -80 ps at BC) | `make timing-model-esn_group` (50 min, 4.1 GB), before the decoder's head valid flops |
+| `esn_mem` | 3,454,917 | 1,388 | -3,759 ps, TNS -242,952 ps over 330 endpoints (hold -52 ps at BC) | `make timing-esn_mem`, the group by its model (15 min, 1.5 GB) |
+| `esn_sensor` | 3,506,297 | 1,396 | -3,759 ps, TNS -245,751 ps over 334 endpoints (hold -52 ps at BC) | `make timing-esn_sensor`, the group by its model (20 min, 1.8 GB) |
 
-The group's failing endpoints are all inside the gap decoders, from the
-output count to the output FIFO entries (`out_count_q` to `out_q`), which
-passed in the `esn_spu` run on its own. The failing paths of the top run
-between the core's units: from the weight fetcher's `wfetch_spu_write_valid_o`
-through the group's boundary arcs back into the weight fetcher's `filling_q`
-(-5,129 ps, 320 endpoints) and into the group (-3,783 ps, 8 endpoints), from
-the sequencer's state to the M-Buffer's ring counters and RAM (-1,506 ps, 321
-endpoints), from the sequencer's layer settings to the S-Buffer loader (-71
-ps, 37 endpoints), and from the APB address to `layers_done_q` (-13 ps). None
-of these has been fixed yet.
+The group's failing endpoints were on the loop from a decoder's stream FIFO
+through the launch back to its pop (`out_count_q` to `out_q`). A group is
+mapped unit by unit, and ABC buffers a net of large fanout as a chain of small
+buffers, because it takes every module input as arriving at the clock edge.
+`out_count_q` passed four buffers before the head valid compare, and `pop_i`
+six before the entry selects. The head valids now come from flops of their
+own. Mapped unit by unit like the group, the SPU then has no failing decoder
+or launch endpoint, and the loop has +264 ps. `make timing-model-esn_group`
+has not been repeated since. In the flat `make synth-esn_spu` run, the fetch
+walker's kept row table has +862 ps on its worst path.
+
+The failing paths of the top runs end at heavily loaded nets that nothing
+buffers before placement, because the resizer only resizes cells there. The
+weight fetcher's `wfetch_spu_write_valid_o` drives the group's
+`wfetch_spu_write_valid_i`, which reaches the write mask of every W-Buffer RAM
+tile and carries 3.2 pF in the group's model (-3,759 ps, 8 endpoints). The
+DMA's read valid to the M-Buffer drives the beat RAM's write masks and the
+ring counters directly (-1,406 ps in `esn_sensor` and -1,386 ps in `esn_mem`,
+321 endpoints). In `esn_sensor` the APB enable reaches the binner's counters
+at -158 ps over 5 endpoints. The weight fetcher's filling bits, the S-Buffer
+loader's header check and the sequencer's clear and flush now come from flops
+of their own, and those paths pass. The APB start path was at -4 ps and was
+shortened afterwards without a new top run.
 
 The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
 its 585 failing endpoints were in the fetch unit. The row dispatcher picked
@@ -244,20 +267,18 @@ the fire stage is the worst path left.
 | Item | Reason |
 |---|---|
 | Target-layer throughput is 34.2% of peak against 35% | `perf_target` reaches 0.342 of the 512-add peak (20,624 cycles, `make test-top`); 35% needs at most 20,044 cycles at its 3,591,998 adds. It fails and is listed in `TB_KNOWN_FAIL`. Four rounds of changes were measured. The first two are described in the test plan (bundles that split events, early directory and weight reads and membrane runs took it from 31.9% to 34.2%; a short last tile made it slower and was not merged). The third kept a whole item's row table entries in the fetch unit's row walker: pair changes fell from 4.0% to 3.7% of SPU cycles on the target layer (from 17% to 13% at 95% and from 42% to 32% at 99% sparsity) but the layer gained only two cycles, because almost all of its pair-change cycles fall in the layer start, where each pair waits for its weight block. The fourth held weight reads while a mask request is offered, took a chained layer's cut tile ahead of its first-pass weights and let the DMA take the next write request during the current one's data: on a branch, the first add moved from 1,222 to 1,206 cycles and the drain from 2,344 to 2,273, for 0.343 (20,440 cycles, `perf_target`'s arguments on a testbench built from that branch). It has not run the full lists and is not merged. A trace of the layer bounds what the start and the drain can give: the first tile has 256 mask beats, handed to each group at one entry per cycle, so the first add cannot come much before cycle 1,140, and the drain carries 2,191 beats (the last tile's membranes and the last context's packets and directories) plus about 64 cycles of request and response latency. With the 16,945 cycles of compute that gives about 20,345 cycles, or 0.345. Reaching 35% needs a change to the compute part or to the rule that an SPU starts only with all of its tile's mask entries. |
-| Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,141 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level only the row pointer case of `top_next_read_err` goes through the held path, and no top-level test fails the current layer while a next-layer error is held (`unit-seq` does both). |
+| Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,141 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level the row pointer case of `top_next_read_err` and both chains of `top_next_err_dropped` go through the held path. `top_next_err_dropped` fails layer 0 with a late class count write error while an error response on layer 1's row pointer table or descriptor is held, and the held error is dropped (`make test-top`). A held mask or weight error cannot meet a write error of the current layer at the top level, because those reads wait for its last write response. `unit-seq` covers both. |
 | The long lists were not run on the merged design | `make test-top-long` last passed all 19 tests on the design before the binner, sequencer, synthesis and formal changes of two rounds ago were merged. `make test-sensor-long` was not run. |
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
 | Mutant equivalence is proved with Yosys's passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` tries three cheaper proofs instead: a harness in `dv/mutants/proofs/<row>.sv` that assumes the callers' contract and must prove on both the original and the mutated sources, identical netlists after constant folding, and `equiv_make`, `equiv_simple` and `equiv_status -assert` with the flops as cut points. A fault that only an unreachable state shows cannot be proved by the last of these. |
-| Five top-level mutants are not settled | Every top-level test now has a cycle watchdog, so a hang is a kill. m93 and m94 (`esn_mem` ties the binner's inputs to `esn_regs`, which never reads them without the binner) are proved equivalent by `make mutants` (identical netlists). m108 (an inverted write response ID in `esn_sensor`) gives netlists with the same cells whose internal names come out in another order, so the text comparison of `make mutants` fails, and it is not settled. m89, m90, m91 (now run against `sensor-smoke`, because only `esn_sensor` can show it), m92 and m107 have not had a complete run. None of the eight is in `mutants-ci`. |
-| `tb_binner` fails on seed 9 | The class read-back checker's `read_req_held` fires: a one-beat count read request is waiting for ready when the read error of the earlier request arrives, and `esn_binner_class` drops the waiting request in the next cycle without a flush. The other 179 of 180 unit runs over seeds 1 to 10 pass. Not yet decided whether the RTL or the checker is wrong. |
-| Some testbench checks are weaker than they look | The structure read check of both tops requires every descriptor, row pointer table, mask stream and present weight block of each layer that `LAYERS_DONE` counts to be read in full, and fails any beat past a structure's end. It leaves open how often a structure is read, the reserved descriptor beats, absent weight columns, the layer that stopped and the masks behind a broken table, and the input regions are checked only against their allocated areas. Around a chain's end the abort tests accept either outcome within four cycles. Reset values other than `ID` come from the interface's table, since the header holds none. A DMA error that meets the sequencer's report cycle is tested in `unit-seq` and asserted by the sequencer checker in every simulation, but no top-level test lands one there. |
-| Two required cover points have no hit | `abort.DescReq` and `error.Aborted.DescReq`: the sequencer leaves `DescReq` as soon as it hands the descriptor request to the DMA, which a held `ARREADY` does not delay (`top_abort_desc_held` lands all of its 17 ABORTs in `DescData`), and an `ABORT` written over APB lands three cycles after `START` at the earliest. Both are marked known in `dv/cover/cover_points.tsv`. |
+| Top-level mutant rows are outside CI | m89 to m92 and m107 are killed and m93, m94 and m108 are proved equivalent, but only by hand runs of `make mutants MUTANTS=<row> JOBS=1 ROW_JOBS=2` (750 s to 1,040 s and about 2 GB a row, 2,428 s for the m108 proof, which compares the two netlists after a canonical renaming of Yosys's internal names). `make mutants-ci` does not run them, so a later change to a top or to the two smoke tests is not checked against them until they are run again. |
+| Some testbench checks are weaker than they look | The structure read check of both tops takes `LAYERS_DONE` and `ERR_CODE` at each chain end. It requires every descriptor, row pointer table, mask stream and present weight block of the layers done to be read in full. It also requires the field beats of the descriptor of a layer that stopped on its descriptor or its table, and for `MASK_TABLE` one broken entry of that layer's tables. It fails a beat past a structure's end, a table, mask or weight beat requested before every field beat of its descriptor, and any read of a layer that the outcome rules out. The interface fixes no read count, so how often each structure is read is printed and not checked (`make test-top` read each once per use, except the streamed layer of `top_maps_1x1`, whose weight blocks were read four times). The reserved descriptor beats, the absent weight columns and the other structures of the layer that stopped may be read or not. The masks behind a broken table are kept within their block's stride, which is the check's own bound, and the input regions are checked only against their allocated areas. Around a chain's end the abort tests accept either outcome within four cycles. A DMA error that meets the sequencer's report cycle is tested in `unit-seq` and asserted by the sequencer checker in every simulation, but no top-level test lands one there. |
 | `make coverage` has not run in full | The rule builds every testbench with line, branch and toggle coverage at its usual optimization and runs `make test` with it, but the instrumented top-level builds have never been built, so their time and memory are unknown. On the unit testbenches alone (18 of 18 passed with coverage), five units are below 90%: `esn_fifo_ram` (82.5% of branches), `esn_dma` (83.3% of branches), `esn_fetch` (87.5% of branches), `esn_commit` (87.5% of lines) and `esn_gap_row_encoder` (86.8% of lines), and `esn_sync_reset`, `esn_group`, `esn_core` and both tops are reached only from the top-level tests. The waiver file is empty. Instrumentation made the unit simulations 1.66 times slower. Coverage is not in CI. |
 | What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 286 s with `JOBS=3` on a loaded machine). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
-| The whole design fails timing at 533 MHz | `make timing-esn_mem` gives -5,129 ps at WC over 687 endpoints, all on paths between the core's units: the weight fetcher's write valid through the groups' boundary arcs back into the weight fetcher, the sequencer's state into the M-Buffer's ring counters, and the sequencer's layer settings into the S-Buffer loader. The group alone (`make timing-model-esn_group`) fails by 55 ps in the gap decoders. The earlier failures of the group are fixed: the neuron unit's fire-stage write enables come from copies of their flop, one per membrane writer RAM slice (kept apart in synthesis), and the accumulator's issue stage takes the valid columns of its weight set from flops. `make timing-esn_sensor` has not run. Hold at BC is for information only, since the clock is ideal until the layout. |
-| The fetch walker's kept row table is untimed | Keeping a whole item's row table entries adds an 8-to-1 select ahead of the walker's entry select on its read address path. `make synth-esn_spu` has not run since. |
-| `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
+| The whole design fails timing at 533 MHz | `make timing-esn_mem` gives -3,759 ps at WC, TNS -242,952 ps over 330 endpoints, and `make timing-esn_sensor` gives -3,759 ps, TNS -245,751 ps over 334 endpoints. Both fail on two nets that drive RAM write masks: the weight fetcher's write valid into the group (3.2 pF at the group pin) and the DMA's read valid into the M-Buffer beat RAM and ring counters. The resizer inserts no buffers before placement, so each has one driver. The planned fixes add a register stage with flop copies per RAM tile column at the SPU's W-Buffer write input, which needs a new group model, and a write stage in the M-Buffer. Neither has been made. In `esn_sensor` the APB enable reaches the binner's counters at -158 ps over 5 endpoints. The group alone failed by 55 ps in the gap decoders' loop through the launch before the head valid flops (`make timing-model-esn_group`, not repeated since). Hold at BC is for information only, since the clock is ideal until the layout. |
+| `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The flat run was not repeated on the final RTL. |
+| `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. A third run at 25% with detailed placement free to move a cell across the whole core (`syn/hold_repair.tcl`) passed clock tree synthesis with 23,444 hold buffers for 1,262 endpoints, but global routing did not converge: after 84 iterations in 70 minutes, with the router turning off the clock nets' routing rules one net at a time, it still had overflow and was stopped. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
 | `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, on a machine shared with other builds, `.ci/run` took 44 min 9 s: `make lint elab` 403 s, `make test` 1,136 s, `make mutants-ci` 1,057 s and `make formal` 52 s. In that run `accum_issue_columns` ended undecided, because the accumulator's new flopped columns had no invariant in its harness. The harness now asserts the one that the accumulator checker asserts in simulation, and `make formal` then proved all fourteen tasks in 49 s with `JOBS=8`; the whole `.ci/run` was not repeated. |
 | Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.035 of the peak (20,417 cycles) and at 95% 0.174 (20,482 cycles), from `make test-sparsity` on the row walker change before the timing changes were merged. Pair changes take 32% of SPU cycles at 99% and the S-Buffer read port bounds them (about 21 read cycles per pair). SPU utilization fell from 0.697 to 0.637 at 95% and from 0.587 to 0.488 at 99%, because the same work now takes fewer busy cycles and the SPUs wait for window items instead. |
 | The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
