@@ -6,7 +6,8 @@ and were given only the requirements and the plan. They worked concrete
 cases through it and reported faults they could show. A second reading of
 the plan added cases S1 to S6, a reading of the closure changes added C1 to
 C6, and a reading of a withdrawn plan to count the four-weight limit per lane
-added D1 to D3. The table keeps each case that held, the fix
+added D1 to D3. A reading of the landed design, its runs and its known
+issues added E1 to E7. The table keeps each case that held, the fix
 that was made and the test or run that covers it. Tests named ``top_*`` and
 ``perf_*`` are in ``make test-top`` unless marked as in ``make
 test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
@@ -296,7 +297,10 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
      - high
      - Withdrawn with D1. The issue stage keeps the column rule.
      - ``make synth-esn_spu`` must show the issue loop with zero or positive
-       slack. It was not run after this case was added.
+       slack. It does not yet: the flat run gives -89 ps from
+       ``entry_ordinal_q`` into the issue queue, and the run mapped unit by
+       unit -30 ps from the issue queue into the lane RAM read data (README,
+       known issues).
    * - D3
      - Pair P queues event A (ordinal 4, six columns) and its last event C
        (ordinal 5, one column), and pair Q starts with D (ordinal 2). If C
@@ -312,3 +316,73 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
        A and a passed-over B (ordinal 8), followed at once by Q's events on
        rows 2, 4, 5 and 8, with and without the weight sets held back until
        both pairs are queued; sums against the testbench's own model
+   * - E1
+     - A chained layer without mask entries counts as issued a few cycles
+       after it starts, while its directory prefetch still holds the shared
+       descriptor read client. An ``ABORT`` that lands while the next
+       descriptor's request waits there made the sequencer drop the request
+       before it was taken.
+     - medium
+     - The sequencer keeps a waiting descriptor request up through the
+       flush until it is taken or the clear drops it.
+     - ``top_abort_desc_wait`` (hits ``abort.DescReq`` and
+       ``error.Aborted.DescReq``); ``unit-seq``, directed abort while the
+       second descriptor's request waits; the sequencer checker's
+       ``read_req_held``
+   * - E2
+     - A class count read error arrives while the next one-beat count read
+       request waits for ready, and the class stream dropped the waiting
+       request in the next cycle without a flush.
+     - medium
+     - An offered count read request stays up until it is taken or the
+       flush drops it. No new request or word follows the error.
+     - ``unit-binner``, directed frame with the error on the last beat of
+       the first request while the one-beat request is refused, seeds 1 to
+       10; the class checker's ``read_req_held``
+   * - E3
+     - The paths between the core's units and the groups, and from the
+       sequencer's settings, the DMA and the register block, had never been
+       timed.
+     - high
+     - Each top is timed flat with the group's extracted timing model in
+       place of its four instances. The core's clear, the DMA flush, the
+       weight fetcher's filling clears, the S-Buffer header check and the
+       APB write decode come from flops. Two write-mask nets still fail
+       (README, known issues).
+     - ``make timing-model-esn_group``, ``make timing-esn_mem``, ``make
+       timing-esn_sensor``
+   * - E4
+     - Eight top-level mutant rows could not be settled, because the default
+       cycle watchdog outlasted the wall-clock limit and two equal netlists
+       differed only in the order of internal names.
+     - medium
+     - Every top-level test has a watchdog of four times its clean run, and
+       the mutant script compares netlists after a canonical renaming of
+       internal names.
+     - ``make mutants MUTANTS=m89,...`` (m89 to m92 and m107 killed, m93,
+       m94 and m108 equivalent)
+   * - E5
+     - The ``esn_sensor`` testbench had no read check, and the ``esn_mem``
+       check accepted any beat inside an allowed structure.
+     - medium
+     - Both tops check at every chain end that each structure of the layers
+       done is read in full and never beyond its end, that no structure beat
+       comes before its descriptor's field beats, and that no layer the
+       outcome rules out is read.
+     - ``make test-top``, ``make test-sensor`` (every chain end);
+       ``make model-test`` (the check's own cases)
+   * - E6
+     - The reference model ignored the rule that a row pointer entry of
+       2^15 or more stops the chain with ``MASK_TABLE``.
+     - medium
+     - The model applies the rule. The scenario corruption ``large`` writes
+       such an entry.
+     - ``top_err_masktable`` (two chains with the corruption)
+   * - E7
+     - The current layer can fail while a next-layer read error is held,
+       and only the sequencer's unit testbench did that.
+     - low
+     - None needed. The held error is dropped and the current layer's error
+       is reported.
+     - ``top_next_err_dropped`` (late class count write error while a row
+       pointer table or descriptor read error of layer 1 is held)
