@@ -104,7 +104,14 @@ module esn_ram_1r1w #(
       assign read_group  = padded_re[group*GroupSlices+:GroupSlices] != '0;
       assign write_group = padded_we[group*GroupSlices+:GroupSlices] != '0;
       assign group_wdata = GroupStorage'(padded_wdata[group*GroupWidth+:GroupWidth]);
-      assign group_mask  = GroupStorage'(padded_mask[group*GroupWidth+:GroupWidth]);
+
+      // A column group of one slice is written whole, so its write enable alone decides the write.
+      // Its mask pins are tied high, which leaves the enable one load per macro instead of 65.
+      if (GroupSlices == 1) begin : gen_whole_mask
+        assign group_mask = '1;
+      end else begin : gen_slice_mask
+        assign group_mask = GroupStorage'(padded_mask[group*GroupWidth+:GroupWidth]);
+      end
 
       always_ff @(posedge clk_i) begin
         if (read_group) begin
