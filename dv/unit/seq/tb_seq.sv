@@ -1565,6 +1565,19 @@ module tb_seq;
     place_layer(0, density, 0);
   endtask
 
+  // Two small random layers, the second ending the chain
+  task automatic two_small_layers();
+    shape_t sh;
+    num_layers = 2;
+    sh = random_shape(1);
+    set_layer(0, sh, 1'b0);
+    place_layer(0, 1, 0);
+    sh = random_shape(1);
+    sh.last = 1'b1;
+    set_layer(1, sh, 1'b0);
+    place_layer(1, 1, 0);
+  endtask
+
   initial begin
     shape_t sh;
     int unsigned seed_value;
@@ -1871,14 +1884,7 @@ module tb_seq;
     // Flushes: AXI read and write errors and aborts in the middle of a layer
     for (int kind = InjectAxiRead; kind <= InjectAbort; kind++) begin
       for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
-        num_layers = 2;
-        sh = random_shape(1);
-        set_layer(0, sh, 1'b0);
-        place_layer(0, 1, 0);
-        sh = random_shape(1);
-        sh.last = 1'b1;
-        set_layer(1, sh, 1'b0);
-        place_layer(1, 1, 0);
+        two_small_layers();
         run_chain($sformatf("flush kind %0d", kind), kind, 70, 1'b0);
       end
       // A normal chain after the flush
@@ -1889,14 +1895,7 @@ module tb_seq;
 
     // An abort while the second layer's descriptor request waits for the client
     for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
-      num_layers = 2;
-      sh = random_shape(1);
-      set_layer(0, sh, 1'b0);
-      place_layer(0, 1, 0);
-      sh = random_shape(1);
-      sh.last = 1'b1;
-      set_layer(1, sh, 1'b0);
-      place_layer(1, 1, 0);
+      two_small_layers();
       run_chain("abort in a waiting descriptor request", InjectAbortDescWait, 70, 1'b0);
     end
     if (desc_wait_aborts != 3)
