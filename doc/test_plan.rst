@@ -1570,73 +1570,68 @@ All four pass seeds 1 to 10.
 Cost and results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one set of runs with ``JOBS=2`` on a shared
-8-core machine at a load average of 9 to 11, each top-level build and list
-through its own job slot. The figures without coverage are the README's and
-the earlier list runs of this plan, taken at other loads, so only large
-differences mean anything. ``make test`` with coverage has not run in full:
-the ``esn_mem`` list did not get a job slot in the time available.
+In ``.ci/run`` on a clean clone with an empty home directory (8 cores,
+``JOBS=8``), ``make test`` with line and branch coverage took 1,600 s,
+against 1,136 s without coverage in the earlier CI run. It merged 112 data
+files and passed all 56 units. The two instrumented top-level builds ran
+side by side in it.
 
-===================================  ==========================  ==============================
-Run                                  Without coverage            With coverage
-===================================  ==========================  ==============================
-``make tb-build``                    7 min 40 s, 2.1 GB          19 min 28 s, 1,367 s of CPU
-                                                                 time, 2.48 GB (with toggle
-                                                                 coverage), line and branch
-                                                                 alone not built
-``make sensor-build``                8 min 39 s, 2.1 GB          18 min 4 s, 1,038 s of CPU
-                                                                 time, 1.94 GB (line and
-                                                                 branch)
-``make test-sensor``, 27 tests       about 15 minutes at a load  19 min 50 s, 2,087 s of
-                                     above 30                    simulation CPU time, all
-                                                                 passed (line and branch)
-``make test-top``                    25 minutes at a load of 20  not run
-Data file of a top-level test                                    0.5 MB (line and branch),
-                                                                 17.8 MB (with toggle)
-``make coverage`` on 48 data files                               10 s
-===================================  ==========================  ==============================
+Earlier single runs with ``JOBS=2`` on a shared machine at a load average of
+9 to 11 give the cost per build. ``make sensor-build`` took 18 min 4 s with
+coverage (1,038 s of CPU time, 1.94 GB) against 8 min 39 s without, and
+``make test-sensor`` 19 min 50 s for its 27 tests. The one comparison at
+the same load is ``make unit-spu`` (one compile job), built and run with and
+without coverage one after the other: 407 s and 0.97 GB without, 975 s and
+1.56 GB with line and branch coverage, of which the simulation took 13.6 s
+and 15.8 s of CPU time. Coverage thus costs mostly build time. With toggle
+coverage the ``esn_mem`` build took 19 min 28 s and 2.48 GB, and each
+top-level test wrote 17.8 MB of data against 0.5 MB, so toggle coverage
+stays off.
 
-The one comparison at the same load is ``make unit-spu`` (one compile job),
-built and run with and without coverage one after the other: 407 s and
-0.97 GB without, 975 s and 1.56 GB with line and branch coverage, of which
-the simulation took 13.6 s and 15.8 s of CPU time. Coverage thus costs
-mostly build time, about 2.4 times as much compile time, and about 16% of
-simulation time.
+The units below 100% of their lines or branches in that CI run are listed
+below with what is left. Line numbers are those of the sources the run
+used. A ``default`` arm of a state decode whose values are all named arms
+cannot be reached from any state, since every state register is reset and
+loaded only with named values.
 
-Three ``esn_mem`` tests on the build with toggle coverage took 12.9 s
-(``top_smoke``), 89.0 s (``top_k3``) and 46.1 s (``top_abort``) of CPU
-time. With toggle coverage the data of one ``make test`` would come to
-about 1.5 GB and its merge would read all of it, so toggle coverage stays
-off. Whether ``make test`` with coverage fits CI's half hour over the
-44 minutes of ``.ci/run`` has not been measured. If the builds take most of
-its 1,136 s in CI and grow like the SPU's, it would take about 35 minutes
-instead of 19, which is an estimate only.
+==========================  ======  ========  ===================================================
+Unit                        Line %  Branch %  Left uncovered and why
+==========================  ======  ========  ===================================================
+``esn_sbuf_check``          98.5    100       line 163, the ``default`` arm of the state decode
+``esn_mbuf``                99.3    100       line 110, the ``default`` arm of the state decode
+``esn_wfetch``              98.6    97.9      line 89 and the branch of line 86, the ``default``
+                                              arm of the command state decode
+``esn_tile_issuer``         100     98.6      branch 238, the issuer waiting in ``IssMaskDone``.
+                                              ``batch_start`` is true in every cycle of that
+                                              state, so it never waits there
+``esn_seq``                 100     99.0      branch 512, a layer end in ``SeqRun`` of a layer
+                                              that is not the last. Such a layer leaves
+                                              ``SeqRun`` for the next descriptor as soon as
+                                              it has issued all of its work, and its end
+                                              needs two quiet cycles after that, so no test
+                                              reached it and we believe no case does
+``esn_fetch_pair``          99.1    100       line 271, the ``default`` arm of the state decode
+``esn_fetch_walker``        99.0    100       line 282, the ``default`` arm of the state decode
+``esn_accum_issue``         100     98.1      branch 155, a push past the queue's end. The
+                                              queue takes a push only with room for all of
+                                              its entries, so the guard never fails
+``esn_membrane_writer``     97.0    100       line 168, the ``default`` arm of the state decode
+``esn_neuron``              99.2    95.0      line 530, the ``default`` arm of the count state
+                                              decode. Branches 101, 102 and 109, membrane
+                                              saturation: a psum beyond the 16-bit membrane
+                                              range (101, 102) or a membrane plus psum that
+                                              overflows it (109). These are reachable, and
+                                              neither ``tb_neuron`` nor a top-level test
+                                              reaches them, because their psums and
+                                              membranes stay small. A case that reaches them
+                                              is a lane whose psum of one timestep passes
+                                              32,767, for example 300 events of weight 127
+``esn_gap_writer``          98.6    100       line 205, the ``default`` arm of the state decode
+``esn_gap_encoder``         98.7    100       line 156, the ``default`` arm of the state decode
+``esn_binner_scan``         98.8    100       line 152, the ``default`` arm of the state decode
+==========================  ======  ========  ===================================================
 
-Per unit, ``make coverage`` over the data of all 18 unit testbenches, the
-27 tests of ``make test-sensor`` and the three ``esn_mem`` tests above
-(``top_smoke``, ``top_k3``, ``top_abort``) passed every unit. The units
-below 100% of their lines or branches:
-
-==============================  ======  ========  ====================================
-Unit                            Line %  Branch %  Left uncovered
-==============================  ======  ========  ====================================
-``esn_sbuf_check``              98.5    96.7      line 163, branch 155
-``esn_mbuf``                    99.3    100       line 110
-``esn_wfetch``                  98.6    97.9      line 89, branch 86
-``esn_tiler``                   100     98.3      branch 235
-``esn_tile_issuer``             100     98.6      branch 238
-``esn_seq``                     100     99.0      branch 499
-``esn_fetch_pair``              99.1    100       line 271
-``esn_fetch_walker``            99.0    100       line 282
-``esn_accum_issue``             100     98.1      branch 155
-``esn_membrane_writer``         97.0    100       line 168
-``esn_neuron``                  99.2    95.0      line 530, branches 101, 102, 109
-``esn_gap_writer``              98.6    100       line 205
-``esn_gap_encoder``             98.7    100       line 156
-``esn_binner_scan``             98.8    100       line 152
-==============================  ======  ========  ====================================
-
-On the unit testbenches alone the five units that were below 90% now give
+The five units that were below 90% on the unit testbenches alone now give
 100% of their lines and branches: ``esn_fifo_ram``, ``esn_dma``,
 ``esn_fetch``, ``esn_commit`` (one line waived) and ``esn_gap_row_encoder``
 (14 lines waived). ``esn_sync_reset`` and ``esn_core`` are reached by the
