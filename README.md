@@ -136,6 +136,7 @@ the test command (see the known issues).
 | Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 34.2% (20,624 cycles) | `make test-top`, test `perf_target` |
 | Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.871 | `make test-top`, test `perf_skew` |
 | Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
+| Lowest line and branch coverage of an RTL unit | at least 90% of lines and of branches | 97.0% of lines (`esn_membrane_writer`), 95.0% of branches (`esn_neuron`), 56 of 56 units pass | `make test` (its `make coverage` step) |
 
 SPU utilization is the sum of `SPU_BUSY0` to `SPU_BUSY7` divided by eight
 times `CYCLES`, with an SPU busy exactly as `SPU_BUSY` is defined in
@@ -273,7 +274,7 @@ the fire stage is the worst path left.
 | Mutant equivalence is proved with Yosys's passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` tries three cheaper proofs instead: a harness in `dv/mutants/proofs/<row>.sv` that assumes the callers' contract and must prove on both the original and the mutated sources, identical netlists after constant folding, and `equiv_make`, `equiv_simple` and `equiv_status -assert` with the flops as cut points. A fault that only an unreachable state shows cannot be proved by the last of these. |
 | Top-level mutant rows are outside CI | m89 to m92 and m107 are killed and m93, m94 and m108 are proved equivalent, but only by hand runs of `make mutants MUTANTS=<row> JOBS=1 ROW_JOBS=2` (750 s to 1,040 s and about 2 GB a row, 2,428 s for the m108 proof, which compares the two netlists after a canonical renaming of Yosys's internal names). `make mutants-ci` does not run them, so a later change to a top or to the two smoke tests is not checked against them until they are run again. |
 | Some testbench checks are weaker than they look | The structure read check of both tops takes `LAYERS_DONE` and `ERR_CODE` at each chain end. It requires every descriptor, row pointer table, mask stream and present weight block of the layers done to be read in full. It also requires the field beats of the descriptor of a layer that stopped on its descriptor or its table, and for `MASK_TABLE` one broken entry of that layer's tables. It fails a beat past a structure's end, a table, mask or weight beat requested before every field beat of its descriptor, and any read of a layer that the outcome rules out. The interface fixes no read count, so how often each structure is read is printed and not checked (`make test-top` read each once per use, except the streamed layer of `top_maps_1x1`, whose weight blocks were read four times). The reserved descriptor beats, the absent weight columns and the other structures of the layer that stopped may be read or not. The masks behind a broken table are kept within their block's stride, which is the check's own bound, and the input regions are checked only against their allocated areas. Around a chain's end the abort tests accept either outcome within four cycles. A DMA error that meets the sequencer's report cycle is tested in `unit-seq` and asserted by the sequencer checker in every simulation, but no top-level test lands one there. |
-| `make coverage` has not run in full | The rule builds every testbench with line, branch and toggle coverage at its usual optimization and runs `make test` with it, but the instrumented top-level builds have never been built, so their time and memory are unknown. On the unit testbenches alone (18 of 18 passed with coverage), five units are below 90%: `esn_fifo_ram` (82.5% of branches), `esn_dma` (83.3% of branches), `esn_fetch` (87.5% of branches), `esn_commit` (87.5% of lines) and `esn_gap_row_encoder` (86.8% of lines), and `esn_sync_reset`, `esn_group`, `esn_core` and both tops are reached only from the top-level tests. The waiver file is empty. Instrumentation made the unit simulations 1.66 times slower. Coverage is not in CI. |
+| Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (1,600 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_neuron` at 95.0% of branches. Two ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count`, which Verilator 5.052 does not count because they end in `return`. The test plan gives the reason for every other line and branch left. Three of them are reachable and not reached: the neuron unit's membrane saturation, for a psum or a membrane plus psum beyond the 16-bit range. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
 | What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 286 s with `JOBS=3` on a loaded machine). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
 | The whole design fails timing at 533 MHz | `make timing-esn_mem` gives -3,759 ps at WC, TNS -242,952 ps over 330 endpoints, and `make timing-esn_sensor` gives -3,759 ps, TNS -245,751 ps over 334 endpoints. Both fail on two nets that drive RAM write masks: the weight fetcher's write valid into the group (3.2 pF at the group pin) and the DMA's read valid into the M-Buffer beat RAM and ring counters. The resizer inserts no buffers before placement, so each has one driver. The planned fixes add a register stage with flop copies per RAM tile column at the SPU's W-Buffer write input, which needs a new group model, and a write stage in the M-Buffer. Neither has been made. In `esn_sensor` the APB enable reaches the binner's counters at -158 ps over 5 endpoints. The group alone failed by 55 ps in the gap decoders' loop through the launch before the head valid flops (`make timing-model-esn_group`, not repeated since). Hold at BC is for information only, since the clock is ideal until the layout. |
