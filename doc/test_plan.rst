@@ -1256,7 +1256,23 @@ queues moved to ``esn_fifo``, the lines of m01, m03, m04, m10, m13 and m28
 were gone, so those rows left the table and ``mutants.py draw --seed 2``
 added m31 to m36. The binner's class-count queue moved to ``esn_fifo``
 later, so m35 left the table too and ``mutants.py draw --seed 3`` added
-m37. Rows whose line only moved to another file keep their fault.
+m37. When the register block's writes moved to the word flopped in the first
+access cycle, the line of m40 was gone, so m40 left the table and
+``mutants.py draw --per-unit 2 --seed 5`` topped every unit up to two live
+rows again, which added m109 to m120 (``esn_fifo_ram``, ``esn_regs``,
+``esn_dir_prefetch``, ``esn_sched``, ``esn_fetch_pair``, ``esn_fetch``,
+``esn_membrane_writer`` and ``esn_binner_results``). Rows whose line only
+moved to another file keep their fault.
+
+The first run of m113 counted it as a survivor, because ``tb_prefetch``
+printed its ``FAIL`` line and still ended with exit status 0. The testbench
+now stops with an error status, and ``make mutants`` counts a ``FAIL`` line
+as a kill whatever the exit status. m115 survives ``unit-fetch``. We believe
+it equivalent, since the fetch walker ends a null job at its start with an
+end-of-pair mask of all columns and never reads the job's present bits, but
+the job queue stores the changed bits, so the flop-matched proof cannot show
+it. Both waivers are taken, so m115 is outside ``mutants-ci`` and listed in
+the README's known issues until a proof or a test settles it.
 
 ``make mutants`` copies the sources for every row, finds the line in the
 copy by its old text (in its file, or in the one RTL file it has moved to),
@@ -1416,14 +1432,17 @@ m108 in small), whose raw texts differ.
 ==========================  =====  ==========================================
 Result                      Rows   Notes
 ==========================  =====  ==========================================
-Killed by its test          85     m08 after the broadcast check of
+Killed by its test          95     m08 after the broadcast check of
                                    ``tb_fetch``; m83, m96, m99 and m104
                                    after the checks below; m89 to m92 and
-                                   m107 on a whole top
+                                   m107 on a whole top; m113 after
+                                   ``tb_prefetch`` stopped with an error
+                                   status
 Proved equivalent           10     m23, m26, m52, m61, m73, m84, m93, m94,
                                    m102 and m108
 Waived                      2      m18 and m30, each with its reason in the
                                    table
+Survived, not settled       1      m115, outside ``mutants-ci`` (above)
 ==========================  =====  ==========================================
 
 Four new checks were added to kill survivors. ``tb_binner`` now reads the

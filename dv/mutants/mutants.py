@@ -304,6 +304,9 @@ def run_one(row, build, limit, row_jobs=1):
         binary = work / "build" / "sensor" / "tb_esn_sensor"
     else:
         binary = work / "build" / "unit" / row["test"][5:] / ("tb_" + row["test"][5:])
+    # A test that prints its FAIL line fails, whatever its exit status
+    if status == 0 and re.search(r"^FAIL ", text, re.M):
+        return "killed", seconds
     if status == 0:
         # A survivor that the table does not waive is tried for equivalence
         if row["status"] == "waived":

@@ -332,7 +332,10 @@ module tb_prefetch;
           clears,
           beats_checked
       );
-    else $display("FAIL tb_prefetch: %0d errors", errors);
+    else begin
+      $display("FAIL tb_prefetch: %0d errors", errors);
+      $fatal(1);
+    end
     $finish;
   end
 
