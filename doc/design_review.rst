@@ -347,8 +347,10 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
      - Each top is timed flat with the group's extracted timing model in
        place of its four instances. The core's clear, the DMA flush, the
        weight fetcher's filling clears, the S-Buffer header check and the
-       APB write decode come from flops. Two write-mask nets still fail
-       (README, known issues).
+       APB write decode come from flops, and the write masks of a RAM
+       column that holds one slice are tied high. ``esn_mem`` then passes.
+       The path from the APB enable into the binner's counters in
+       ``esn_sensor`` is still open (README, known issues).
      - ``make timing-model-esn_group``, ``make timing-esn_mem``, ``make
        timing-esn_sensor``
    * - E4
