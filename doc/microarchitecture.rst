@@ -57,7 +57,10 @@ of the last read selecting the read data. ``esn_ram_1r1w`` takes whichever of
 the smallest total area, and places whole slices in each macro column. A
 column is written with the bit mask of its written slices and read only when
 one of its slices is read, so lane gating reaches the macros at the grain of
-a column. A psum sub-bank, for example, is eight ``fakeregfile_64x64`` with
+a column. A column that holds a single slice is always written whole, so its
+mask pins are tied high and the write enable drives one pin per macro. With
+the mask driven from the enable, the W-Buffer's and the M-Buffer's write
+valids each carried several pF before placement. A psum sub-bank, for example, is eight ``fakeregfile_64x64`` with
 two 24-bit lanes each, and a pair of lanes that is pruned together is never
 read. A slice that shares its column with a read slice is read as well, so
 its data is refreshed rather than held, and users take read data only from
@@ -275,10 +278,9 @@ SPU releases it. The fetcher also keeps its own filling bit per slot, because
 a slot still shows free in the SPU while an earlier request's block for it is
 in flight. The filling bit is cleared in the cycle after beat 8 is written,
 which is the first cycle in which the SPU shows the slot valid. The write
-valid to the group drives the write mask of every W-Buffer RAM tile (3.2 pF at
-the group's pin in its timing model), so the fetcher takes the clear and its
-own idle state from separate flops of the write stage and leaves that net to
-the group port alone. At most 12 weight reads are outstanding.
+valid to the group fans out to every W-Buffer RAM tile of the group, so the
+fetcher takes the clear and its own idle state from separate flops of the
+write stage and leaves that net to the group port alone. At most 12 weight reads are outstanding.
 
 An SPU whose group has no entries in the context's tile
 (``group_entries[g] == 0``) or does not exist runs no pairs for that item.
