@@ -311,23 +311,22 @@ module esn_core
       .group_seq_idle_i          (group_seq_idle)
   );
 
-  // The class-count read-back and the directory prefetch share the descriptor read client. The
-  // prefetch runs only after a descriptor has been read and checked, and the class frame only
-  // while the sequencer holds the end of the chain, so their beats never interleave.
+  // The class-count read-back, the directory prefetch and the sequencer share the descriptor read
+  // client, in that order. The prefetch owns the client from its request to its last beat, and
+  // while another user owns it the sequencer's request is neither passed on nor answered. The
+  // class frame runs only while the sequencer holds the end of the chain, and the prefetch only
+  // after a descriptor has been read and checked, so their beats never interleave.
   always_comb begin
     client_dma_read_req_valid[RdRowptr:RdDescriptor] = seq_dma_read_req_valid;
     client_dma_read_req[RdRowptr:RdDescriptor] = seq_dma_read_req;
     dma_seq_read_req_ready = dma_client_read_req_ready[RdRowptr:RdDescriptor];
-    if (prefetch_dma_read_busy) begin
-      dma_seq_read_req_ready[1'(RdDescriptor)] = 1'b0;
-    end
-    if (prefetch_dma_read_req_valid) begin
-      client_dma_read_req_valid[RdDescriptor] = 1'b1;
-      client_dma_read_req[RdDescriptor] = prefetch_dma_read_req;
-    end
     if (bin_dma_read_req_valid_i) begin
       client_dma_read_req_valid[RdDescriptor] = 1'b1;
       client_dma_read_req[RdDescriptor] = bin_dma_read_req_i;
+      dma_seq_read_req_ready[1'(RdDescriptor)] = 1'b0;
+    end else if (prefetch_dma_read_req_valid || prefetch_dma_read_busy) begin
+      client_dma_read_req_valid[RdDescriptor] = prefetch_dma_read_req_valid;
+      client_dma_read_req[RdDescriptor] = prefetch_dma_read_req;
       dma_seq_read_req_ready[1'(RdDescriptor)] = 1'b0;
     end
   end

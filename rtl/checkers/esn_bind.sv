@@ -183,6 +183,26 @@ module esn_bind;
       .group_sched_commit_done_i (group_sched_commit_done_i)
   );
 
+  bind esn_core esn_core_chk u_core_chk (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .client_dma_read_req_valid  (client_dma_read_req_valid),
+      .dma_client_read_req_ready  (dma_client_read_req_ready),
+      .client_dma_read_req        (client_dma_read_req),
+      .seq_dma_read_req_valid     (seq_dma_read_req_valid),
+      .dma_seq_read_req_ready     (dma_seq_read_req_ready),
+      .seq_dma_read_req           (seq_dma_read_req),
+      .prefetch_dma_read_req_valid(prefetch_dma_read_req_valid),
+      .dma_prefetch_read_req_ready(dma_prefetch_read_req_ready),
+      .prefetch_dma_read_req      (prefetch_dma_read_req),
+      .bin_dma_read_req_valid_i   (bin_dma_read_req_valid_i),
+      .dma_bin_read_req_ready_o   (dma_bin_read_req_ready_o),
+      .bin_dma_read_req_i         (bin_dma_read_req_i),
+      .sbuf_prefetch_req_valid    (sbuf_prefetch_req_valid),
+      .prefetch_sbuf_req_ready    (prefetch_sbuf_req_ready),
+      .sbuf_prefetch_req          (sbuf_prefetch_req)
+  );
+
   bind esn_dir_prefetch esn_dir_prefetch_chk u_dir_prefetch_chk (
       .clk_i                          (clk_i),
       .rst_ni                         (rst_ni),
