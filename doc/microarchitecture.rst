@@ -142,12 +142,16 @@ returns beats in request order and the tables are needed first. The first
 window always starts at row 0 of input region ``(t = 0, ib = 0)``, so its
 directory beats lie at ``in_base`` and number at most ``min(ceil(H_in / 4),
 18)``, whatever the cut of the first tile turns out to be. ``esn_dir_prefetch``
-reads those beats on the descriptor client, which is idle while a layer runs,
-and holds them. It sits on the S-Buffer's window client and answers the
-S-Buffer's first request of the layer from the held beats when the request
-starts at ``in_base`` and asks for no more beats than are held (or arriving).
-Any other first request drops the held beats and goes to the DMA, as every
-later request does.
+reads those beats on the descriptor client and holds them. The prefetch owns
+that client from its request to its last beat. A layer without mask entries
+can finish its issue in that time, and the sequencer's request for the next
+descriptor then waits, neither passed to the DMA nor answered, until the last
+directory beat has arrived. The class count reads of ``esn_sensor`` take the
+client ahead of both. The prefetch sits on the S-Buffer's window client and
+answers the S-Buffer's first request of the layer from the held beats when
+the request starts at ``in_base`` and asks for no more beats than are held
+(or arriving). Any other first request drops the held beats and goes to the
+DMA, as every later request does.
 
 The tiler cuts the first tile once all tables of the pass have arrived and
 been checked, and the issuer then requests the tile's masks and the first
