@@ -43,6 +43,7 @@ burst or stream word in progress. The AXI slave must be reset together with
 the block, because a burst that was cut short is never completed. After
 reset the block sweeps its partial-sum memories to zero (64 cycles) and the
 binner sweeps both bitmaps together, one row per cycle (128 cycles).
+``BIN_STATUS.SWEEPING`` reads as set in the first 129 cycles after reset.
 Neither sweep delays register access. Descriptor and table reads may begin during the sweep, and
 computation waits for its end.
 
@@ -268,7 +269,9 @@ directory, so row 0's packet is at offset ``D``. It emits ``EXT`` codewords
 only as needed for a gap (``floor(g / (2^w - 1))`` of them before the
 residual codeword) and never writes one after the last spike, so a count
 never exceeds ``W``. Channels at or above ``C_out`` in the last output block
-have a count of zero. Output regions of one layer must not overlap.
+have a count of zero. An output region takes at most ``D + H * L_max`` beats.
+The block writes only its directory and its packets. Output regions of one
+layer must not overlap.
 
 Input checks
 ~~~~~~~~~~~~
@@ -280,11 +283,15 @@ is loaded it is checked, and a row that fails is taken as empty (no spikes),
 
 * its length is 0 or above ``L_max``,
 * its offset is below ``D`` or its end (offset plus length) is beyond
-  ``D + H_in * L_max``,
-* its offset is below the end of the previous row of the same window that
-  passed,
-* a count in its header is above ``W_in``, or
-* ``1 + ceil(w * sum(counts) / 128)`` is above its length.
+  ``D + H_in * L_max``, or
+* its offset is below the end of the previous row of the same window whose
+  entry passed these checks.
+
+A row whose entry passes also fails when a count in its header is above
+``W_in`` or when ``1 + ceil(w * sum(counts) / 128)`` is above its length.
+Such a row is still the previous row for the offset check. For example, when
+row ``y`` has a header count above ``W_in`` and a length that also covers the
+packet of row ``y + 1``, both rows fail and ``MALFORMED_ROWS`` counts two.
 
 A spike decoded at a column of ``W_in`` or more is dropped together with every
 later codeword of that channel in that row, and ``STATUS.STREAM_ERR`` and
@@ -317,7 +324,8 @@ entries at ``mask_base + ob * mask_ob_stride``: bits [6:0] hold the column,
 [13:7] the row, [15:14] are zero and [31:16] are the lane mask (bit ``l``
 retains output channel ``ob * 16 + l``). Entries are sorted by
 ``(row, column)``, unique, and present exactly for positions with at least
-one lane set. Lanes at or above ``C_out`` are treated as clear.
+one lane set, counting lanes at or above ``C_out``. Those lanes are treated as
+clear, so an entry with only such lanes retains no neuron.
 
 The row pointer table of block ``ob`` is at
 ``rowptr_base + ob * 16 * ceil((H_out + 1) / 4)``. Its ``H_out + 1`` 32-bit
@@ -389,10 +397,11 @@ none               0
 Every stopping error sets ``ERR_CODE``, ``ERR_ADDR`` (descriptor address for
 codes 1 to 4, the burst address for 5 and 6, zero for 7), ``IRQ_STATUS.ERROR``
 (or ``IRQ_STATUS.ABORTED`` for code 7) and returns the block to idle. The
-flush stops issuing new AR and AW, completes every burst already issued (read
-data is accepted and dropped, and the data of every write burst whose AW was
-issued is sent), then clears all control state. Write data not yet announced
-by an AW is dropped. ``STATUS.BUSY`` stays high until the flush is complete.
+flush stops issuing new AR and AW, and no AR or AW is first offered later than
+the cycle after the one in which the cause is taken (see below). It completes
+every burst already issued (read data is accepted and dropped, and the data of
+every write burst whose AW was issued is sent), then clears all control state.
+Write data not yet announced by an AW is dropped. ``STATUS.BUSY`` stays high until the flush is complete.
 Memory written by the stopped layer is undefined. A later ``START`` runs
 normally.
 
@@ -731,11 +740,14 @@ is accepted, and in the next cycle ``BUSY`` is low and ``IRQ_STATUS.DONE`` and
 ``IRQ_STATUS.CLASS`` read as set. A chain with no classifier layer sends
 nothing and never sets ``CLASS``.
 
-A flush during the class words stops the frame: a word already presented
-stays valid until it is accepted, no further word of that frame is sent, and
-the frame therefore has no ``tlast`` word. The flush is complete, and ``BUSY``
-falls, only once that word has been accepted, so no word of the stopped
-frame follows the rise of ``ERROR`` or ``ABORTED``. A read error on the count
+A flush during the class words stops the frame. A word already presented
+stays valid, with its ``tlast``, until it is accepted, and no further word of
+that frame is sent, so the frame has no ``tlast`` word unless its last word was
+already presented. ``CLASS`` is set only when the last word is accepted no
+later than the cycle in which the cause of the flush is taken (see errors and
+abort). The flush is complete, and ``BUSY`` falls, only once that word has
+been accepted, so no word of the stopped frame follows the rise of ``ERROR``
+or ``ABORTED``. A read error on the count
 read-back is an ``AXI_READ`` error like any other, and it stops the frame in
 the same way. No word is taken from a beat answered with ``SLVERR`` or
 ``DECERR``: the words of earlier beats may already have been sent, and no
@@ -748,9 +760,11 @@ Writing ``BIN_CTRL.ENABLE`` from 0 to 1 sweeps both bitmaps to zero (as
 after reset), clears the binner counters, opens no window, sets ``t = 0`` with
 set 0 next to fill, marks both sets empty and drops any pending request. A
 set whose chain is running is the exception: it stays full until that chain
-releases it as above. When a scan from before the last disable is still
-reading its bitmap, the sweep starts after its last row. ``tready`` rises when the sweep ends
-(``BIN_STATUS.SWEEPING`` falls).
+releases it as above. ``SWEEPING`` is set for the 129 cycles after the pready
+cycle of the enabling write, and ``tready`` can rise in the next cycle. When a
+scan from before the last disable is still reading its bitmap, the 129 cycles
+start after its last row instead, and ``SWEEPING`` is set from the enabling
+write until they end.
 
 Clearing ``ENABLE`` drops ``tready`` from the next cycle and discards the open
 window, every closed window not yet scanned and the waiting words, including
@@ -896,7 +910,8 @@ Addresses and strides must be multiples of 16 (bits [3:0] read as zero).
 that is open or, with none open, the one the next word will open. While
 ``ENABLE`` is clear they read as zero, the counters hold, and a full set
 stays full until its chain releases it or the binner is enabled.
-``BIN_STATUS.SWEEPING`` is also set during the sweep after a flush.
+``BIN_STATUS.SWEEPING`` is also set during the sweep after a flush, and
+during the sweep after reset although ``ENABLE`` is clear then.
 ``BIN_STATUS.HELD`` shows the cycle before the first access cycle of the
 read. It counts a word as held in every cycle in which it waits for a busy
 bitmap and also in the cycle in which it closes a window while the next
@@ -904,5 +919,4 @@ window's bitmap is still busy, so it does not drop between two waits of the
 same word.
 ``BIN_BACKWARD`` counts markers as well as events, and ``BIN_EVENTS`` counts
 an event whose bit is already set.
-Settings outside their ranges give undefined results. ``BIN_STATUS`` bit 0
-is also set during the sweep after reset, although ``ENABLE`` is clear then.
+Settings outside their ranges give undefined results.

@@ -44,7 +44,8 @@ TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_strea
   top_matrix_k3_bp top_ring_private
 
 # Known failures, one reason each:
-#   perf_target           the target layer reaches 0.342 of the 512-add peak, 0.35 is required
+#   perf_target           the target layer reaches 0.342 of the 512-add peak (3,591,998 adds in
+#                         20,510 cycles), 0.35 is required
 TB_KNOWN_FAIL := perf_target
 
 TB_K1 := k=1 s=1 wo=3; k=1 s=1 wo=4; k=1 s=1 wo=5; k=1 s=1 wo=6; k=1 s=1 wo=7; k=1 s=1 wo=8

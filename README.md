@@ -134,7 +134,7 @@ the test command (see the known issues).
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 34.2% (20,624 cycles) | `make test-top`, test `perf_target` |
+| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 34.2% (3,591,998 adds in 20,510 cycles) | `make test-top`, test `perf_target` |
 | Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.871 | `make test-top`, test `perf_skew` |
 | Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
 | Lowest line and branch coverage of an RTL unit | at least 90% of lines and of branches | 97.0% of lines (`esn_membrane_writer`), 95.0% of branches (`esn_neuron`), 56 of 56 units pass | `make test` (its `make coverage` step) |
@@ -142,12 +142,23 @@ the test command (see the known issues).
 SPU utilization is the sum of `SPU_BUSY0` to `SPU_BUSY7` divided by eight
 times `CYCLES`, with an SPU busy exactly as `SPU_BUSY` is defined in
 `doc/interface.rst`: while it waits for or reads the weight block of a pair of
-its current item, or holds a pair in its launch.
+its current item, or holds a pair in its launch. Throughput is `ADDS`
+divided by 512 times `CYCLES`, the register that counts from the cycle after
+the `START` pready cycle to the last cycle before `DONE`. Both figures come
+from one run of the two tests with the rules that `make test-top` uses
+(`make tb-result-perf_target tb-result-perf_skew`, on a `COVERAGE=0` build).
+
+Both tests run against the testbench memory with its default settings. The
+first beat of a read burst comes 250 cycles after its AR handshake
+(`+latency`), and a write response 40 cycles after the burst's last data beat
+(`+wlatency`). The memory adds no
+backpressure (`+bp` is 0), so its ready outputs stay high except when one of
+its queues is full (32 read bursts, 8 write bursts or 64 write beats).
 
 The performance tests also print where each SPU's cycles go, counted by a
-bound testbench monitor from START to done. Each cycle of each SPU falls in
-exactly one class; the fractions below are over all eight SPUs, as printed by
-`make test-top`.
+bound testbench monitor over the same cycles as `CYCLES`. Each cycle of each
+SPU falls in exactly one class. The fractions below are over all eight SPUs,
+from the same run.
 
 | Cycles of an SPU | `perf_target` | `perf_skew` |
 |---|---|---|
@@ -160,7 +171,7 @@ exactly one class; the fractions below are over all eight SPUs, as printed by
 | Waiting for the masks of the item's tile | 0.010 | 0.007 |
 | No window item ready | 0.168 | 0.122 |
 | Waiting for a context slot or a commit | 0.000 | 0.000 |
-| Job length in cycles | 20,510 | 28,287 |
+| Job length in cycles (`CYCLES`) | 20,510 | 28,287 |
 | Cycles from START to the first add | 1,222 | 1,312 |
 | Cycles from the last add to done | 2,340 | 2,306 |
 | Bundles, events and columns per bundle | 125,260, 2.75, 3.60 | 196,835, 1.91, 3.98 |
@@ -271,7 +282,7 @@ the fire stage is the worst path left.
 
 | Item | Reason |
 |---|---|
-| Target-layer throughput is 34.2% of peak against 35% | `perf_target` reaches 0.342 of the 512-add peak (20,624 cycles, `make test-top`); 35% needs at most 20,044 cycles at its 3,591,998 adds. It fails and is listed in `TB_KNOWN_FAIL`. Four rounds of changes were measured. The first two are described in the test plan (bundles that split events, early directory and weight reads and membrane runs took it from 31.9% to 34.2%; a short last tile made it slower and was not merged). The third kept a whole item's row table entries in the fetch unit's row walker: pair changes fell from 4.0% to 3.7% of SPU cycles on the target layer (from 17% to 13% at 95% and from 42% to 32% at 99% sparsity) but the layer gained only two cycles, because almost all of its pair-change cycles fall in the layer start, where each pair waits for its weight block. The fourth held weight reads while a mask request is offered, took a chained layer's cut tile ahead of its first-pass weights and let the DMA take the next write request during the current one's data: on a branch, the first add moved from 1,222 to 1,206 cycles and the drain from 2,344 to 2,273, for 0.343 (20,440 cycles, `perf_target`'s arguments on a testbench built from that branch). It has not run the full lists and is not merged. A trace of the layer bounds what the start and the drain can give: the first tile has 256 mask beats, handed to each group at one entry per cycle, so the first add cannot come much before cycle 1,140, and the drain carries 2,191 beats (the last tile's membranes and the last context's packets and directories) plus about 64 cycles of request and response latency. With the 16,945 cycles of compute that gives about 20,345 cycles, or 0.345. Reaching 35% needs a change to the compute part or to the rule that an SPU starts only with all of its tile's mask entries. |
+| Target-layer throughput is 34.2% of peak against 35% | `perf_target` reaches 0.342 of the 512-add peak (3,591,998 adds in 20,510 cycles of `CYCLES`, `make test-top`). 35% needs at most 20,044 cycles at those adds. It fails and is listed in `TB_KNOWN_FAIL`. Four rounds of changes were measured. The first two are described in the test plan (bundles that split events, early directory and weight reads and membrane runs took it from 31.9% to 34.2%; a short last tile made it slower and was not merged). The third kept a whole item's row table entries in the fetch unit's row walker: pair changes fell from 4.0% to 3.7% of SPU cycles on the target layer (from 17% to 13% at 95% and from 42% to 32% at 99% sparsity) but the layer gained only two cycles, because almost all of its pair-change cycles fall in the layer start, where each pair waits for its weight block. The fourth held weight reads while a mask request is offered, took a chained layer's cut tile ahead of its first-pass weights and let the DMA take the next write request during the current one's data: on a branch, the first add moved from 1,222 to 1,206 cycles and the drain to 2,273 cycles (2,340 on the merged design), for 0.343 (20,440 cycles, `perf_target`'s arguments on a testbench built from that branch). It has not run the full lists and is not merged. A trace of the layer bounds what the start and the drain can give: the first tile has 256 mask beats, handed to each group at one entry per cycle, so the first add cannot come much before cycle 1,140, and the drain carries 2,191 beats (the last tile's membranes and the last context's packets and directories) plus about 64 cycles of request and response latency. With the 16,945 cycles of compute that gives about 20,345 cycles, or 0.345. Reaching 35% needs a change to the compute part or to the rule that an SPU starts only with all of its tile's mask entries. |
 | Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,141 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level the row pointer case of `top_next_read_err` and both chains of `top_next_err_dropped` go through the held path. `top_next_err_dropped` fails layer 0 with a late class count write error while an error response on layer 1's row pointer table or descriptor is held, and the held error is dropped (`make test-top`). A held mask or weight error cannot meet a write error of the current layer at the top level, because those reads wait for its last write response. `unit-seq` covers both. |
 | The long lists were not run on the merged design | `make test-top-long` last passed all 19 tests on the design before the binner, sequencer, synthesis and formal changes of two rounds ago were merged. `make test-sensor-long` was not run. |
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
