@@ -531,7 +531,8 @@ of each log to its status file). The longest of them are
 With the stricter structure read check, the header's reset values, the
 shared ``ABORT`` read-out, ``top_next_err_dropped`` and the ``large`` tables
 of ``top_err_masktable``, ``make test-top`` ran 67 tests: 66 passed and
-``perf_target`` failed as known (0.342 of the peak, 20,627 cycles), in 18
+``perf_target`` failed as known (0.342 of the peak, 3,591,998 adds in
+20,510 cycles of ``CYCLES``), in 18
 minutes on a lightly loaded machine. ``make test-sensor`` passed all 27
 tests in 17 minutes. In these runs every descriptor, row pointer table,
 mask stream and weight block of the layers done was read exactly once per
