@@ -904,5 +904,8 @@ window's bitmap is still busy, so it does not drop between two waits of the
 same word.
 ``BIN_BACKWARD`` counts markers as well as events, and ``BIN_EVENTS`` counts
 an event whose bit is already set.
+A read whose first access cycle is cycle *n* returns the binner's counts over
+the cycles up to *n* - 1, except ``BIN_STARTS``, which counts the starts taken
+up to cycle *n* - 2.
 Settings outside their ranges give undefined results. ``BIN_STATUS`` bit 0
 is also set during the sweep after reset, although ``ENABLE`` is clear then.

@@ -793,6 +793,7 @@ Port of ``esn_core``          Dir  Width  Meaning
 ``regs_bin_write_o``          out  1      pulse in the pready cycle of a whole-word
                                           write to the window
 ``regs_bin_index_o``          out  5      word index in the window (``paddr[6:2]``)
+``regs_bin_write_index_o``    out  5      word index of the write, from a flop
 ``regs_bin_wdata_o``          out  32     write data
 ``bin_regs_rdata_i``          in   32     the word at ``regs_bin_index_o``,
                                           combinational, taken in the first access
@@ -810,6 +811,18 @@ Port of ``esn_core``          Dir  Width  Meaning
 ``regs_bin_result_o``         out  ..     ``chain_result_t``, the values the
                                           registers take at the end of this cycle
 ============================  ===  =====  ==========================================
+
+A binner write is decoded in the first access cycle, like the register file's
+own writes. In its pready cycle only ``psel``, ``penable`` and ``pwrite``
+reach the write pulse, and the binner takes the word from
+``regs_bin_write_index_o``, the flopped write word. Reads keep the
+combinational ``regs_bin_index_o``, because their data are taken in the first
+cycle. We do this because the enable edge of ``BIN_CTRL`` clears the binner's
+counters and restarts its intake and scan in the pready cycle. For the same
+reason ``BIN_STARTS`` takes its step from a flop, one cycle after
+``regs_bin_start_ready_o``. That pulse depends on an APB ``START`` in its
+pready cycle, and the binner, mapped on its own, had it at the carry-in of the
+counter's ripple, behind 15 OR gates.
 
 The result values are the next-state values of the live registers, so a
 chain end that also counts a layer or sets the error code hands over the new

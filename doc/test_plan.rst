@@ -627,8 +627,8 @@ some cycles after the opening word or in the cycle right after it.
 It compares the regions and chain bases at every start, every class word and
 its ``tlast``, the frame end, that no word of an errored beat or a later beat
 is taken, the ``RESULT`` pulse and every chain result word after every chain
-end (with ``LAYERS_DONE`` zero for the flush from idle), and the binner
-counters after the last enable. It reads the design only through its ports
+end (with ``LAYERS_DONE`` zero for the flush from idle), and ``BIN_EVENTS``,
+``BIN_BACKWARD``, ``BIN_RANGE`` and ``BIN_STARTS`` after the last enable. It reads the design only through its ports
 and registers. ``IRQ_STATUS.RESULT`` and ``OVERRUN`` are set in ``esn_regs``
 and are not part of this testbench.
 

@@ -19,6 +19,7 @@ module esn_binner
     // Registers and chain starts
     input  logic                             regs_bin_write_i,
     input  logic          [             4:0] regs_bin_index_i,
+    input  logic          [             4:0] regs_bin_write_index_i,
     input  logic          [            31:0] regs_bin_wdata_i,
     output logic          [            31:0] bin_regs_rdata_o,
     output logic                             bin_regs_class_o,
@@ -90,8 +91,9 @@ module esn_binner
   esn_binner_regs u_regs (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
-      .regs_bin_write_i        (regs_bin_write_i && !regs_bin_index_i[4]),
+      .regs_bin_write_i        (regs_bin_write_i && !regs_bin_write_index_i[4]),
       .regs_bin_index_i        (regs_bin_index_i[3:0]),
+      .regs_bin_write_index_i  (regs_bin_write_index_i[3:0]),
       .regs_bin_wdata_i        (regs_bin_wdata_i),
       .bin_regs_rdata_o        (settings_rdata),
       .regs_all_cfg_o          (regs_all_cfg),
@@ -210,18 +212,19 @@ module esn_binner
   );
 
   esn_binner_results u_results (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .regs_results_write_i    (regs_bin_write_i && regs_bin_index_i[4]),
-      .regs_results_index_i    (regs_bin_index_i[3:0]),
-      .results_regs_rdata_o    (results_rdata),
-      .regs_bin_chain_start_i  (regs_bin_chain_start_i),
-      .regs_bin_start_ready_i  (regs_bin_start_ready_i),
-      .sets_results_start_set_i(sets_results_start_set),
-      .regs_bin_chain_end_i    (regs_bin_chain_end_i),
-      .regs_bin_result_i       (regs_bin_result_i),
-      .class_results_done_i    (bin_seq_class_done_o),
-      .bin_regs_result_o       (bin_regs_result_o)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .regs_results_write_i      (regs_bin_write_i && regs_bin_write_index_i[4]),
+      .regs_results_index_i      (regs_bin_index_i[3:0]),
+      .regs_results_write_index_i(regs_bin_write_index_i[3:0]),
+      .results_regs_rdata_o      (results_rdata),
+      .regs_bin_chain_start_i    (regs_bin_chain_start_i),
+      .regs_bin_start_ready_i    (regs_bin_start_ready_i),
+      .sets_results_start_set_i  (sets_results_start_set),
+      .regs_bin_chain_end_i      (regs_bin_chain_end_i),
+      .regs_bin_result_i         (regs_bin_result_i),
+      .class_results_done_i      (bin_seq_class_done_o),
+      .bin_regs_result_o         (bin_regs_result_o)
   );
 
   assign bin_regs_rdata_o = regs_bin_index_i[4] ? results_rdata : settings_rdata;

@@ -7,6 +7,7 @@ module esn_binner_regs
     // Register window
     input  logic                                  regs_bin_write_i,
     input  logic        [$clog2(BinRegWords)-1:0] regs_bin_index_i,
+    input  logic        [$clog2(BinRegWords)-1:0] regs_bin_write_index_i,
     input  logic        [                   31:0] regs_bin_wdata_i,
     output logic        [                   31:0] bin_regs_rdata_o,
     // Settings and enable
@@ -56,8 +57,9 @@ module esn_binner_regs
   logic enable_write;
   logic [NumCounters-1:0][31:0] counter_q;
   logic [NumCounters-1:0] counter_step;
+  logic start_step_q;
 
-  assign enable_write   = regs_bin_write_i && (regs_bin_index_i == RegCtrl);
+  assign enable_write   = regs_bin_write_i && (regs_bin_write_index_i == RegCtrl);
   assign settings_write = regs_bin_write_i && !enable_q;
 
   // Enable
@@ -78,7 +80,7 @@ module esn_binner_regs
     if (!rst_ni) begin
       cfg_q <= '0;
     end else if (settings_write) begin
-      unique case (regs_bin_index_i)
+      unique case (regs_bin_write_index_i)
         RegWindow: cfg_q.window <= regs_bin_wdata_i;
         RegIdle: cfg_q.idle <= regs_bin_wdata_i;
         RegShape: begin
@@ -104,7 +106,18 @@ module esn_binner_regs
   assign counter_step[CountBackward] = intake_regs_backward_i;
   assign counter_step[CountRange] = intake_regs_range_i;
   assign counter_step[CountWindows] = intake_regs_window_i;
-  assign counter_step[CountStarts] = sets_regs_start_i;
+  assign counter_step[CountStarts] = start_step_q;
+
+  // A start is counted one cycle after it is taken. The start depends on an APB START in its
+  // pready cycle, and the counter's carry chain is too long to follow that in the same cycle.
+  // A start taken together with the enable edge is dropped, as the clear would have won.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_step_q <= 1'b0;
+    end else begin
+      start_step_q <= sets_regs_start_i && !regs_all_enable_rise_o;
+    end
+  end
 
   for (genvar c = 0; c < NumCounters; c++) begin : gen_counter
     always_ff @(posedge clk_i or negedge rst_ni) begin

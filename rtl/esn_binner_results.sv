@@ -12,6 +12,7 @@ module esn_binner_results
     // Register window
     input  logic                                    regs_results_write_i,
     input  logic          [$clog2(BinRegWords)-1:0] regs_results_index_i,
+    input  logic          [$clog2(BinRegWords)-1:0] regs_results_write_index_i,
     output logic          [                   31:0] results_regs_rdata_o,
     // Chain starts and ends
     input  logic                                    regs_bin_chain_start_i,
@@ -117,7 +118,7 @@ module esn_binner_results
   assign bin_regs_result_o = end_s1_q;
 
   // First stopping error. A clear and an error end in the same cycle leave the new error.
-  assign error_clear = regs_results_write_i && (regs_results_index_i == RegError);
+  assign error_clear = regs_results_write_i && (regs_results_write_index_i == RegError);
   assign chain_error = end_s1_q && (result_s1_q.err_code != ErrNone);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

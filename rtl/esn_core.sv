@@ -50,6 +50,7 @@ module esn_core
     // Binner registers and chain starts
     output logic                             regs_bin_write_o,
     output logic          [             4:0] regs_bin_index_o,
+    output logic          [             4:0] regs_bin_write_index_o,
     output logic          [            31:0] regs_bin_wdata_o,
     input  logic          [            31:0] bin_regs_rdata_i,
     input  logic                             bin_regs_class_i,
@@ -240,6 +241,7 @@ module esn_core
       .spu_regs_busy_i          (spu_regs_busy),
       .regs_bin_write_o         (regs_bin_write_o),
       .regs_bin_index_o         (regs_bin_index_o),
+      .regs_bin_write_index_o   (regs_bin_write_index_o),
       .regs_bin_wdata_o         (regs_bin_wdata_o),
       .bin_regs_rdata_i         (bin_regs_rdata_i),
       .bin_regs_class_i         (bin_regs_class_i),

@@ -99,6 +99,7 @@ module esn_mem
       .m_axi_bready_o(m_axi_bready_o),
       .regs_bin_write_o(),
       .regs_bin_index_o(),
+      .regs_bin_write_index_o(),
       .regs_bin_wdata_o(),
       .bin_regs_rdata_i('0),
       .bin_regs_class_i(1'b0),

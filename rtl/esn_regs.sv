@@ -40,6 +40,7 @@ module esn_regs
     input  logic          [NumSpus-1:0]      spu_regs_busy_i,
     output logic                             regs_bin_write_o,
     output logic          [        4:0]      regs_bin_index_o,
+    output logic          [        4:0]      regs_bin_write_index_o,
     output logic          [       31:0]      regs_bin_wdata_o,
     input  logic          [       31:0]      bin_regs_rdata_i,
     input  logic                             bin_regs_class_i,
@@ -97,6 +98,7 @@ module esn_regs
   logic [9:0] word;
   logic [9:0] write_word_q;
   logic start_write_q;
+  logic binner_write_q;
   logic word_mapped;
   logic binner_window;
   logic write_fire;
@@ -355,8 +357,22 @@ module esn_regs
 
   // Binner window, decoded by the binner itself
   assign binner_window = HasBinner && (word[9:5] == RegBinnerFirst[9:5]);
-  assign regs_bin_write_o = write_fire && HasBinner && (write_word_q[9:5] == RegBinnerFirst[9:5]);
+
+  // A binner write is decoded in the first access cycle and its word index comes from the
+  // flopped write word, because the binner's enable edge clears its counters and restarts the
+  // intake in the pready cycle. Only the select, enable and write of that cycle are left on the
+  // pulse. The read index stays combinational, since read data are taken in the first cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      binner_write_q <= 1'b0;
+    end else begin
+      binner_write_q <= access_first && apb_pwrite_i && binner_window && !write_partial;
+    end
+  end
+
+  assign regs_bin_write_o = apb_psel_i && apb_penable_i && apb_pwrite_i && binner_write_q;
   assign regs_bin_index_o = word[4:0];
+  assign regs_bin_write_index_o = write_word_q[4:0];
 
   // Chain end values for the result copy. They are the values the registers take at the end of
   // this cycle. The event and add steps of the end cycle are not included, because every SPU has

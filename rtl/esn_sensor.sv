@@ -60,6 +60,7 @@ module esn_sensor
 
   logic regs_bin_write;
   logic [4:0] regs_bin_index;
+  logic [4:0] regs_bin_write_index;
   logic [31:0] regs_bin_wdata;
   logic [31:0] bin_regs_rdata;
   logic bin_regs_class;
@@ -145,6 +146,7 @@ module esn_sensor
       .m_axi_bready_o(m_axi_bready_o),
       .regs_bin_write_o(regs_bin_write),
       .regs_bin_index_o(regs_bin_index),
+      .regs_bin_write_index_o(regs_bin_write_index),
       .regs_bin_wdata_o(regs_bin_wdata),
       .bin_regs_rdata_i(bin_regs_rdata),
       .bin_regs_class_i(bin_regs_class),
@@ -191,6 +193,7 @@ module esn_sensor
       .m_axis_cls_tready_i(m_axis_cls_tready_i),
       .regs_bin_write_i(regs_bin_write),
       .regs_bin_index_i(regs_bin_index),
+      .regs_bin_write_index_i(regs_bin_write_index),
       .regs_bin_wdata_i(regs_bin_wdata),
       .bin_regs_rdata_o(bin_regs_rdata),
       .bin_regs_class_o(bin_regs_class),

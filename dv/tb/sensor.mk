@@ -39,9 +39,8 @@ SENSOR_MODEL_LIB := $(SENSOR_BUILD)/libesn_sensor_model.a
 # instead of after +after_reads read bursts, and +reset_class=1 resets the block while a class word
 # is presented instead of at a random point of a chain. +status_every=N compares the binner counters and
 # BIN_STATUS every N words while the stream runs, and +probe=1 reads BIN_WINDOWS in and after
-# each idle close that a word is aimed at and expects the close to show from the cycle after it
-# (a reading, the interface does not say when the counter changes). +results=0 leaves the
-# chain result registers unread.
+# each idle close that a word is aimed at and expects the close to show from the cycle after it,
+# as the interface gives it. +results=0 leaves the chain result registers unread.
 TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sensor_backward \
   sensor_range sensor_still_markers sensor_still_idle sensor_idle_edges sensor_backpressure \
   sensor_enable sensor_abort sensor_abort_class sensor_reset sensor_race sensor_scan_error \

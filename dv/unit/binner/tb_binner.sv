@@ -29,6 +29,7 @@ module tb_binner;
   localparam int unsigned RegEvents = 'h0A;
   localparam int unsigned RegBackward = 'h0B;
   localparam int unsigned RegRange = 'h0C;
+  localparam int unsigned RegStarts = 'h0E;
   localparam int unsigned RegResultFirst = 'h10;
   localparam int unsigned RegResError = 'h1B;
 
@@ -45,6 +46,7 @@ module tb_binner;
   logic cls_tready;
   logic regs_write;
   logic [4:0] regs_index;
+  logic [4:0] regs_write_index;
   logic [31:0] regs_wdata;
   logic [31:0] regs_rdata;
   logic class_done;
@@ -92,6 +94,7 @@ module tb_binner;
       .m_axis_cls_tready_i       (cls_tready),
       .regs_bin_write_i          (regs_write),
       .regs_bin_index_i          (regs_index),
+      .regs_bin_write_index_i    (regs_write_index),
       .regs_bin_wdata_i          (regs_wdata),
       .bin_regs_rdata_o          (regs_rdata),
       .bin_regs_class_o          (class_done),
@@ -261,6 +264,7 @@ module tb_binner;
   int unsigned ref_events = 0;
   int unsigned ref_backward = 0;
   int unsigned ref_range = 0;
+  int unsigned ref_starts = 0;
   int unsigned windows_opened = 0;
 
   function automatic void reference_word(logic [63:0] word);
@@ -392,6 +396,7 @@ module tb_binner;
     @(negedge clk_i);
     regs_write = 1'b1;
     regs_index = 5'(index);
+    regs_write_index = 5'(index);
     regs_wdata = data;
     @(negedge clk_i);
     regs_write = 1'b0;
@@ -477,6 +482,7 @@ module tb_binner;
               end
               next_set <= !next_set;
               starts++;
+              ref_starts++;
               chain_state <= ChainRun;
               countdown   <= $urandom_range(2000, 200);
             end
@@ -675,7 +681,7 @@ module tb_binner;
   always @(posedge clk_i) begin
     if (rst_ni) begin
       logic error_clear;
-      error_clear = regs_write && (regs_index == 5'(RegResError));
+      error_clear = regs_write && (regs_write_index == 5'(RegResError));
       if (result_pulse !== staged) begin
         $error("RESULT pulse %b, a chain end was %0s staged", result_pulse, staged ? "" : "not");
         errors++;
@@ -779,6 +785,7 @@ module tb_binner;
   task automatic write_result_error();
     regs_write = 1'b1;
     regs_index = 5'(RegResError);
+    regs_write_index = 5'(RegResError);
     regs_wdata = $urandom;
   endtask
 
@@ -954,6 +961,7 @@ module tb_binner;
     ref_events = 0;
     ref_backward = 0;
     ref_range = 0;
+    ref_starts = 0;
     toggles++;
   endtask
 
@@ -1048,7 +1056,7 @@ module tb_binner;
 
   // Stimulus
   logic [31:0] now;
-  logic [31:0] counters[3];
+  logic [31:0] counters[4];
   int unsigned toggles = 0;
 
   // A scan that runs on after a disable keeps the settings it started with. A 128-row window is
@@ -1203,6 +1211,7 @@ module tb_binner;
     aer_tdata = '0;
     regs_write = 1'b0;
     regs_index = '0;
+    regs_write_index = '0;
     regs_wdata = '0;
     sink_left = 0;
     flushing = 1'b0;
@@ -1266,9 +1275,11 @@ module tb_binner;
     read_reg(RegEvents, counters[0]);
     read_reg(RegBackward, counters[1]);
     read_reg(RegRange, counters[2]);
-    if (counters[0] != ref_events || counters[1] != ref_backward || counters[2] != ref_range) begin
-      $error("counters %0d %0d %0d, expected %0d %0d %0d", counters[0], counters[1], counters[2],
-             ref_events, ref_backward, ref_range);
+    read_reg(RegStarts, counters[3]);
+    if (counters[0] != ref_events || counters[1] != ref_backward || counters[2] != ref_range ||
+        counters[3] != ref_starts) begin
+      $error("counters %0d %0d %0d %0d, expected %0d %0d %0d %0d", counters[0], counters[1],
+             counters[2], counters[3], ref_events, ref_backward, ref_range, ref_starts);
       errors++;
     end
     check_results("end");

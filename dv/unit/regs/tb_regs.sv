@@ -75,6 +75,7 @@ module tb_regs_bench #(
   logic [NumSpus-1:0] spu_busy;
   logic bin_write;
   logic [4:0] bin_index;
+  logic [4:0] bin_write_index;
   logic [31:0] bin_wdata;
   logic [31:0] bin_rdata;
   logic bin_class;
@@ -117,6 +118,7 @@ module tb_regs_bench #(
       .spu_regs_busy_i          (spu_busy),
       .regs_bin_write_o         (bin_write),
       .regs_bin_index_o         (bin_index),
+      .regs_bin_write_index_o   (bin_write_index),
       .regs_bin_wdata_o         (bin_wdata),
       .bin_regs_rdata_i         (bin_rdata),
       .bin_regs_class_i         (bin_class),
@@ -141,7 +143,7 @@ module tb_regs_bench #(
   end
 
   always @(posedge clk) begin
-    if (bin_write) binner_words[bin_index] <= bin_wdata;
+    if (bin_write) binner_words[bin_write_index] <= bin_wdata;
   end
 
   assign bin_rdata = binner_words[bin_index];
@@ -236,6 +238,8 @@ module tb_regs_bench #(
         fail($sformatf("binner write pulse %b at %03h", bin_write, paddr));
       if (binner_write && (bin_index !== paddr[6:2] || bin_wdata !== pwdata))
         fail($sformatf("binner write index %0d data %08h", bin_index, bin_wdata));
+      if (binner_write && (bin_write_index !== paddr[6:2]))
+        fail($sformatf("binner write word index %0d at %03h", bin_write_index, paddr));
     end
 
     // Chain starts: an APB START wins, a binner request takes any other idle cycle

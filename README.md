@@ -250,8 +250,13 @@ has no failing path (+202 ps). The weight fetcher's filling bits, the
 S-Buffer loader's header check, the APB write decode and the sequencer's
 clear and flush also come from flops of their own now. `esn_sensor` was last
 timed before the masks were tied, and besides the two mask nets it failed
-from the APB enable into the binner's counters (-158 ps over 5 endpoints),
-which has not been changed.
+from the APB enable into the binner's counters (-158 ps over 5 endpoints).
+That path ran from an APB `START` in its pready cycle through the binner's
+start pulse into the carry chain of `BIN_STARTS`. The counter now takes its
+step from a flop, and the binner decodes its writes from the flopped write
+word. In `make synth-esn_binner` the start pulse's worst endpoint then has
++1,147 ps (+208 ps before, both with the 30% input delay at the binner's
+port), but the top has not been timed again.
 
 The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
 its 585 failing endpoints were in the fetch unit. The row dispatcher picked
@@ -282,7 +287,7 @@ the fire stage is the worst path left.
 | Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (1,600 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_neuron` at 95.0% of branches. Two ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count`, which Verilator 5.052 does not count because they end in `return`. The test plan gives the reason for every other line and branch left. Three of them are reachable and not reached: the neuron unit's membrane saturation, for a psum or a membrane plus psum beyond the 16-bit range. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
 | What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 286 s with `JOBS=3` on a loaded machine). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
-| `esn_sensor` fails timing at 533 MHz | `make timing-esn_sensor` gave -3,759 ps at WC, TNS -245,751 ps over 334 endpoints, on the design before the RAM write masks were tied. Two of its three failing groups are the RAM mask nets that `make timing-esn_mem` (+202 ps) and `make timing-model-esn_group` (+80 ps) now pass. The third, from the APB enable through the register block's write decode into the binner's event counters (-158 ps over 5 endpoints), has not been changed. Hold at BC is for information only, since the clock is ideal until the layout. |
+| `esn_sensor` fails timing at 533 MHz | `make timing-esn_sensor` gave -3,759 ps at WC, TNS -245,751 ps over 334 endpoints, on the design before the RAM write masks were tied. Two of its three failing groups are the RAM mask nets that `make timing-esn_mem` (+202 ps) and `make timing-model-esn_group` (+80 ps) now pass. The third, from the APB enable through the register block's `START` decode into the carry chain of the binner's `BIN_STARTS` counter (-158 ps over 5 endpoints), is cut by a flop on the counter's step, but the top has not been timed again. Hold at BC is for information only, since the clock is ideal until the layout. |
 | `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable, and the group run mapped unit by unit passes (+80 ps), but the flat `make synth-esn_spu` was not repeated on the final RTL. |
 | `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. A third run at 25% with detailed placement free to move a cell across the whole core (`syn/hold_repair.tcl`) passed clock tree synthesis with 23,444 hold buffers for 1,262 endpoints, but global routing did not converge: after 84 iterations in 70 minutes, with the router turning off the clock nets' routing rules one net at a time, it still had overflow and was stopped. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
 | `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, on a machine that also ran one synthesis, `.ci/run` took 54 min 1 s: `make lint elab` 223 s, `make test` with coverage 1,600 s, `make mutants-ci` 1,363 s and `make formal` 55 s (fourteen tasks proved or covered). Everything passed except one `mutants-ci` row, m40, whose line was gone after the register block's writes moved to a flopped word. That row left the table, and the twelve rows drawn in its place were each run with `make mutants MUTANTS=...`. After that run only the mutant table and script, the prefetch and sequencer testbenches, the watchdog values, the synthesis-only RAM macro mask and the documents changed. The 42 tests whose watchdogs changed were rerun with the new values on that run's binaries and all passed, and the two unit testbenches passed `make unit-seq` and `make unit-prefetch`. The whole `.ci/run` was not repeated. |
