@@ -265,6 +265,27 @@ with what their logs show.
      - ``test-top``
      - One-layer chains with T of 9, 16, 17 and 31 on maps of 2 x 3 to
        4 x 5
+   * - Membrane saturation: a current beyond the 16-bit membrane range and
+       a membrane plus current beyond it, of both signs, with either reset
+     - ``top_saturation``; ``make model-crosscheck`` (``saturation_*``
+       cases)
+     - ``test-top``, ``model-check``
+     - Four one-layer chains on 8 x 8 maps at 90% spike density with
+       final membranes written. Weights of 96 to 127 on 80 channels give
+       currents above 32,767 inside the map and smaller ones at its edges,
+       which overflow the membrane a timestep or more later, with a
+       threshold of 12,000 and subtraction and with 32,767 and reset to
+       zero. Weights of -128 to -97 do the same below -32,768. The last
+       chain alternates the sign of the current at every timestep
+       (``alternate=1``), so that the clamp of the current changes the
+       membrane. The model counts 11,563 updates with a current above
+       32,767, 4,838 below -32,768, 8,881 and 4,428 membranes above and
+       below the range and 2,579 updates in which the current's clamp
+       changes the membrane. ``+saturate=1`` fails the test when one of
+       these counts is zero. The cross-check compares the same counts of
+       the model with its windowed and dense NumPy evaluations, and its
+       ``saturation_*`` cases fail without an update of each kind they
+       name.
    * - Chains whose shapes change sharply
      - ``top_shapes``; ``top_channels_wide``
      - ``test-top``

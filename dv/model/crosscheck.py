@@ -99,6 +99,22 @@ class Memory:
         return memory, chain_base
 
 
+# Neuron saturation, in the order of the model's saturated_* counts
+
+SATURATION_KINDS = ("current_high", "current_low", "membrane_high", "membrane_low", "current_decides")
+
+
+def count_saturations(counts, decayed, current, keep):
+    """Add the retained updates of each saturation kind. The last kind is a current whose clamp
+    changes the membrane, against the clamp of the exact sum."""
+    total = decayed + np.clip(current, -32768, 32767)
+    exact = np.clip(decayed + current, -32768, 32767)
+    hits = (current > 32767, current < -32768, total > 32767, total < -32768,
+            np.clip(total, -32768, 32767) != exact)
+    for kind, hit in zip(SATURATION_KINDS, hits):
+        counts[kind] += int((hit & keep).sum())
+
+
 # Gap code
 
 def encode_channel(columns, code_width, trailing_ext=0):
@@ -407,6 +423,7 @@ def evaluate_layer(memory, layer, counters):
                 keep = retained[channels, start:end]
                 before = membrane[channels, start:end] if t else np.zeros_like(current)
                 decayed = np.floor_divide(before * layer["leak"], 256)
+                count_saturations(counters["saturated"], decayed, current, keep)
                 value = np.clip(decayed + np.clip(current, -32768, 32767), -32768, 32767)
                 fired = (value >= layer["thr"]) & keep
                 value = np.where(fired, value - layer["thr"] if layer["sub"] else 0, value)
@@ -443,7 +460,7 @@ def write_layer_outputs(memory, layer, result):
 
 
 def evaluate_chain(memory, chain_base):
-    counters = dict(malformed=0, stream=False, events=0, adds=0)
+    counters = dict(malformed=0, stream=False, events=0, adds=0, saturated=dict.fromkeys(SATURATION_KINDS, 0))
     layers = []
     addr = chain_base
     while True:
@@ -494,6 +511,8 @@ def make_weights(rng, layer, builder, density):
         block = bytearray(struct.pack("<I", header) + bytes(12))
         for valid, channel in chosen:
             values = rng.integers(layer["wmin"], layer["wmax"] + 1, size=LANES)
+            if layer.get("alternate") and channel % LANES >= LANES // 2:
+                values = -1 - values
             if not valid:
                 values = rng.integers(-128, 128, size=LANES)
             block += values.astype(np.int8).tobytes()
@@ -625,6 +644,10 @@ def build_chain(rng, specs, corruption_kinds=()):
         corruptions = {}
         if index == 0:
             spikes = rng.random((layer["t"], layer["cin"], layer["h"], layer["w"])) < layer["density"]
+            if layer.get("alternate"):
+                upper = np.arange(layer["cin"]) % LANES >= LANES // 2
+                for t in range(layer["t"]):
+                    spikes[t, upper != bool(t & 1)] = False
             last_row = min(layer["h"] - 1, (height_out - 1) * layer["s"] - layer["p"] + layer["k"] - 1)
             for kind in corruption_kinds:
                 first = 1 if kind == "overlap" else 0
@@ -687,14 +710,16 @@ def dense_reference(layers, truth):
                 current += np.einsum("oc,tcyx->toyx", dense[:, :layer["cin"], kernel_y, kernel_x], taps)
         membrane = np.zeros(current.shape[1:], dtype=np.int64)
         fired_all = np.zeros(current.shape, dtype=bool)
+        saturated = dict.fromkeys(SATURATION_KINDS, 0)
         for t in range(layer["t"]):
+            count_saturations(saturated, np.floor_divide(membrane * layer["leak"], 256), current[t], retained)
             value = np.floor_divide(membrane * layer["leak"], 256) + np.clip(current[t], -32768, 32767)
             value = np.clip(value, -32768, 32767)
             fired = (value >= layer["thr"]) & retained
             value = np.where(fired, value - layer["thr"] if layer["sub"] else 0, value)
             membrane = np.where(retained, value, 0)
             fired_all[t] = fired
-        outputs.append((fired_all, membrane))
+        outputs.append((fired_all, membrane, saturated))
         spikes = fired_all
     return outputs
 
@@ -734,12 +759,21 @@ def compare(name, model_registers, model_memory, chain, counters, stop_addr, mem
     want = dict(err_code=4 if stop_addr is not None else 0, layers_done=layers_done,
                 malformed_rows=counters["malformed"], stream_err=int(counters["stream"]),
                 events=counters["events"], adds=counters["adds"])
+    for kind in SATURATION_KINDS:
+        want["saturated_" + kind] = counters["saturated"][kind]
     if stop_addr is not None:
         want["err_addr"] = stop_addr
         del want["malformed_rows"], want["stream_err"], want["events"], want["adds"]
+        for kind in SATURATION_KINDS:
+            del want["saturated_" + kind]
     for key, value in want.items():
         if model_registers.get(key) != value:
             errors.append("%s: model %s, numpy %s" % (key, model_registers.get(key), value))
+
+    if reference is not None and stop_addr is None:
+        dense = {kind: sum(layer[2][kind] for layer in reference[:layers_done]) for kind in SATURATION_KINDS}
+        if dense != counters["saturated"]:
+            errors.append("saturations: windowed %s, dense %s" % (counters["saturated"], dense))
 
     for index, (layer, result, (regions, membranes, counts)) in enumerate(chain):
         parsed = result["parsed"]
@@ -755,7 +789,7 @@ def compare(name, model_registers, model_memory, chain, counters, stop_addr, mem
             if model_memory.read(region, len(data)) != data:
                 errors.append("layer %d t %d ob %d: region bytes differ" % (index, t, block))
             if reference is not None:
-                fired, _ = reference[index]
+                fired = reference[index][0]
                 channels = min(LANES, layer["cout"] - block * LANES)
                 if not np.array_equal(fired[t, block * LANES:block * LANES + channels], want_spikes[:channels]):
                     errors.append("layer %d t %d ob %d: windowed evaluation differs from the dense convolution"
@@ -766,7 +800,7 @@ def compare(name, model_registers, model_memory, chain, counters, stop_addr, mem
                 errors.append("layer %d ob %d ordinal %d membranes: model %s, numpy %s" % (
                     index, block, ordinal, struct.unpack("<16h", got), struct.unpack("<16h", data)))
         if reference is not None and layer["mem"]:
-            _, membrane = reference[index]
+            membrane = reference[index][1]
             if not np.array_equal(membrane[:layer["cout"]], result["membrane"][:layer["cout"]]):
                 errors.append("layer %d: windowed membranes differ from the dense LIF" % index)
         if counts is not None and model_memory.read(counts[0], len(counts[1])) != counts[1]:
@@ -829,6 +863,18 @@ def cases(rng):
             (kind, kind, kind)
     yield "malformed_mix", [layer_spec(rng, h=40, w=64, cin=16, cout=72, k=3, t=2, density=0.2, retain=0.9),
                             layer_spec(rng, cout=16, k=1, p=0)], kinds * 2
+    # Currents near the membrane range, so that membranes overflow after one or more timesteps
+    saturating = dict(h=8, w=8, cin=80, cout=32, k=3, p=1, t=6, density=0.9, retain=0.7)
+    yield "saturation_subtract", [layer_spec(rng, wmin=96, wmax=127, thr=12000, leak=250, sub=1,
+                                             needs=("current_high", "membrane_high"), **saturating)], ()
+    yield "saturation_zero", [layer_spec(rng, wmin=96, wmax=127, thr=32767, leak=255, sub=0,
+                                         needs=("current_high", "membrane_high"), **saturating)], ()
+    yield "saturation_negative", [layer_spec(rng, wmin=-128, wmax=-97, thr=64, leak=255,
+                                             needs=("current_low", "membrane_low"),
+                                             **dict(saturating, t=4))], ()
+    yield "saturation_alternate", [layer_spec(rng, h=8, w=8, cin=64, cout=32, k=5, p=2, t=6, density=0.9,
+                                              retain=0.7, wmin=-128, wmax=-100, alternate=1, thr=100, leak=255,
+                                              sub=1, needs=SATURATION_KINDS[:2] + SATURATION_KINDS[3:])], ()
 
 
 def run_generated(binary, workdir, spec, seed):
@@ -851,6 +897,8 @@ GENERATED = [
     "h=50 w=30 cin=8 cout=100 k=7 p=3 t=1 retain=0.05 pretain=0.5 reset=zero mem=1",
     "@malformed=overlap:6 @malformed=short:2 @malformed=column:2 @malformed=count h=40 w=64 k=3 retain=0.9",
     "@masktable=rowfull:1 h=12 w=12; cout=20",
+    "h=8 w=8 cin=80 cout=32 k=3 t=6 density=0.9 wmin=96 wmax=127 thr=12000 leak=250 retain=0.7",
+    "h=8 w=8 cin=64 cout=32 k=5 t=6 density=0.9 wmin=-128 wmax=-100 alternate=1 thr=100 leak=255 retain=0.7",
 ]
 
 
@@ -871,6 +919,13 @@ def main():
             reference = None if corrupted else dense_reference(layers, truth)
             if not compare(name, registers, expected, chain, counters, stop_addr, memory, reference):
                 failures.append(name)
+            for index, layer in enumerate(layers):
+                for kind in layer.get("needs", ()):
+                    if reference is None or reference[index][2][kind] == 0:
+                        print("crosscheck %s: layer %d has no update of saturation kind %s" % (name, index, kind))
+                        failures.append(name)
+                if layer.get("needs"):
+                    print("crosscheck %s: layer %d saturations %s" % (name, index, reference[index][2]))
             total_layers += len(chain)
         for number, spec in enumerate(GENERATED):
             chain, ok = run_generated(arguments.model, workdir, spec, arguments.seed + number)

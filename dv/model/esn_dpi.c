@@ -14,6 +14,7 @@ void esn_mem_write_beat(unsigned int addr, const uint32_t *data, unsigned int st
 unsigned int esn_mem_resp(unsigned int addr, int is_write);
 int esn_scenario_build(const char *spec, unsigned int seed);
 unsigned int esn_scenario_chain_base(void);
+unsigned int esn_scenario_saturations(int kind);
 unsigned int esn_scenario_layers(void);
 unsigned int esn_scenario_fault_beat(void);
 unsigned int esn_scenario_held_beat(void);
@@ -232,7 +233,19 @@ int esn_scenario_build(const char *spec, unsigned int seed) {
     printf("esn_scenario_build: layer %u: %llu events, %llu adds, %llu output spikes\n", layer,
            (unsigned long long)bench.result.layer_events[layer], (unsigned long long)bench.result.layer_adds[layer],
            (unsigned long long)bench.result.layer_spikes[layer]);
+  const uint64_t *saturated = bench.result.saturated;
+  printf("esn_scenario_build: saturated neuron updates: current above 32767 %llu, below -32768 %llu, "
+         "membrane above 32767 %llu, below -32768 %llu, current clamp changing the membrane %llu\n",
+         (unsigned long long)saturated[ESN_SAT_CURRENT_HIGH], (unsigned long long)saturated[ESN_SAT_CURRENT_LOW],
+         (unsigned long long)saturated[ESN_SAT_MEMBRANE_HIGH], (unsigned long long)saturated[ESN_SAT_MEMBRANE_LOW],
+         (unsigned long long)saturated[ESN_SAT_CURRENT_DECIDES]);
   return 0;
+}
+
+unsigned int esn_scenario_saturations(int kind) {
+  if (kind < 0 || kind >= ESN_SAT_KINDS) return 0;
+  uint64_t count = bench.result.saturated[kind];
+  return count > 0xFFFFFFFFu ? 0xFFFFFFFFu : (unsigned int)count;
 }
 
 unsigned int esn_scenario_chain_base(void) { return bench.scenario.chain_base; }

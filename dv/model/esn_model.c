@@ -181,14 +181,29 @@ int32_t esn_sat(int64_t value, uint32_t bits) {
   return (int32_t)(value > high ? high : value < low ? low : value);
 }
 
+static int32_t lif_decay(int32_t v0, uint32_t leak) {
+  int32_t product = v0 * (int32_t)leak;
+  return product >= 0 ? product >> 8 : -((-product + 255) >> 8);
+}
+
 int32_t esn_lif_step(int32_t v0, int32_t current, uint32_t leak, int32_t threshold,
                      int reset_subtract, int *spike) {
-  int32_t product = v0 * (int32_t)leak;
-  int32_t decayed = product >= 0 ? product >> 8 : -((-product + 255) >> 8);
-  int32_t v = esn_sat((int64_t)decayed + esn_sat(current, 16), 16);
+  int32_t v = esn_sat((int64_t)lif_decay(v0, leak) + esn_sat(current, 16), 16);
   *spike = v >= threshold;
   if (*spike) v = reset_subtract ? v - threshold : 0;
   return v;
+}
+
+uint32_t esn_lif_saturation(int32_t v0, int32_t current, uint32_t leak) {
+  int64_t decayed = lif_decay(v0, leak);
+  int64_t sum = decayed + esn_sat(current, 16);
+  uint32_t kinds = 0;
+  if (current > 32767) kinds |= 1u << ESN_SAT_CURRENT_HIGH;
+  if (current < -32768) kinds |= 1u << ESN_SAT_CURRENT_LOW;
+  if (sum > 32767) kinds |= 1u << ESN_SAT_MEMBRANE_HIGH;
+  if (sum < -32768) kinds |= 1u << ESN_SAT_MEMBRANE_LOW;
+  if (esn_sat(sum, 16) != esn_sat(decayed + current, 16)) kinds |= 1u << ESN_SAT_CURRENT_DECIDES;
+  return kinds;
 }
 
 /* Per-layer state */
@@ -226,6 +241,7 @@ typedef struct {
   int32_t psum[PASS_BLOCKS][TILE_ROWS][MAX_SIZE][LANES];
 
   uint64_t events, adds;
+  uint64_t saturated[ESN_SAT_KINDS];
   uint32_t malformed_rows;
   int stream_err;
 } layer_state;
@@ -535,8 +551,11 @@ static void run_tile(layer_state *state, uint32_t first_block, uint32_t blocks, 
                                   ? esn_sat(state->psum[slot][row - start][column][lane], 24)
                                   : 0;
             int32_t *membrane = &state->membrane[block][(size_t)slot_entry * LANES + lane];
+            int32_t before = t ? *membrane : 0;
+            uint32_t kinds = esn_lif_saturation(before, current, desc->leak);
+            for (uint32_t kind = 0; kind < ESN_SAT_KINDS; kind++) state->saturated[kind] += (kinds >> kind) & 1u;
             int spike;
-            *membrane = esn_lif_step(t ? *membrane : 0, current, desc->leak, (int32_t)desc->threshold,
+            *membrane = esn_lif_step(before, current, desc->leak, (int32_t)desc->threshold,
                                      (int)desc->reset_subtract, &spike);
             if (!spike || column >= state->out_width) continue;
             out_row_bits(state, t, block, row, lane)[column >> 6] |= 1ull << (column & 63u);
@@ -818,6 +837,7 @@ int esn_model_run(esn_image *image, uint32_t chain_base, const esn_model_options
     result->stream_err |= state->stream_err;
     result->events += state->events;
     result->adds += state->adds;
+    for (uint32_t kind = 0; kind < ESN_SAT_KINDS; kind++) result->saturated[kind] += state->saturated[kind];
     layer_free(state);
     if (result->stopped_layer >= 0) break;
 

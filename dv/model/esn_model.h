@@ -100,6 +100,19 @@ int32_t esn_lif_step(int32_t v0, int32_t current, uint32_t leak, int32_t thresho
                      int reset_subtract, int *spike);
 int32_t esn_sat(int64_t value, uint32_t bits);
 
+/* Saturations of one neuron update, bit k for kind k. The last kind is a clamped current whose
+   clamp changes the membrane, which needs a membrane of the opposite sign. */
+enum {
+  ESN_SAT_CURRENT_HIGH,
+  ESN_SAT_CURRENT_LOW,
+  ESN_SAT_MEMBRANE_HIGH,
+  ESN_SAT_MEMBRANE_LOW,
+  ESN_SAT_CURRENT_DECIDES,
+  ESN_SAT_KINDS
+};
+
+uint32_t esn_lif_saturation(int32_t v0, int32_t current, uint32_t leak);
+
 /* Spike region writer, shared by the layer outputs and the event binner. row_bits returns the
    128 column bits of one channel row. */
 typedef const uint64_t *(*esn_row_bits)(void *context, uint32_t row, uint32_t channel);
@@ -198,6 +211,9 @@ typedef struct {
   uint64_t layer_events[ESN_LAYER_LOG];
   uint64_t layer_adds[ESN_LAYER_LOG];
   uint64_t layer_spikes[ESN_LAYER_LOG];
+
+  /* Neuron updates of the chain that saturated, by kind */
+  uint64_t saturated[ESN_SAT_KINDS];
 } esn_model_result;
 
 int esn_model_run(esn_image *image, uint32_t chain_base, const esn_model_options *options,

@@ -35,6 +35,10 @@ static int run(const char *input, const char *output) {
   print_value("stream_err", (uint64_t)result.stream_err, result.known_stream);
   print_value("events", result.events, result.known_events);
   print_value("adds", result.adds, result.known_adds);
+  static const char *const saturation_names[ESN_SAT_KINDS] = {
+      "saturated_current_high", "saturated_current_low", "saturated_membrane_high",
+      "saturated_membrane_low", "saturated_current_decides"};
+  for (int kind = 0; kind < ESN_SAT_KINDS; kind++) print_value(saturation_names[kind], result.saturated[kind], 1);
   if (esn_image_save(image, chain_base, output)) {
     fprintf(stderr, "esn_model: cannot write %s\n", output);
     status = 1;

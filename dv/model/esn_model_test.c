@@ -98,6 +98,26 @@ static void test_neuron(void) {
   CHECK(esn_lif_step(0, 25, 200, 10, 1, &spike) == 15 && spike, "subtract leaves the excess");
   CHECK(esn_lif_step(0, 25, 200, 10, 0, &spike) == 0 && spike, "zero reset drops the excess");
   CHECK(esn_lif_step(100, -5, 0, 10, 1, &spike) == -5 && !spike, "negative current");
+  CHECK(esn_lif_step(-32768, 40000, 255, 30000, 1, &spike) == 127 && !spike,
+        "the current is clamped before the decayed membrane is added");
+  CHECK(esn_lif_step(32767, -40000, 255, 100, 1, &spike) == -129 && !spike,
+        "a negative current is clamped before the add");
+  CHECK(esn_lif_step(20000, 20000, 255, 32767, 1, &spike) == 0 && spike, "membrane plus current saturates and fires");
+  CHECK(esn_lif_step(20000, 20000, 255, 10000, 1, &spike) == 22767 && spike, "subtract from the saturated membrane");
+  CHECK(esn_lif_saturation(0, 32767, 255) == 0 && esn_lif_saturation(0, -32768, 255) == 0,
+        "the range ends do not saturate");
+  CHECK(esn_lif_saturation(0, 32768, 255) == (1u << ESN_SAT_CURRENT_HIGH), "current above the range");
+  CHECK(esn_lif_saturation(0, -32769, 255) == (1u << ESN_SAT_CURRENT_LOW), "current below the range");
+  CHECK(esn_lif_saturation(1, 32767, 255) == 0, "1 * 255 / 256 floors to 0 and does not saturate");
+  CHECK(esn_lif_saturation(2, 32767, 255) == (1u << ESN_SAT_MEMBRANE_HIGH), "membrane plus current above");
+  CHECK(esn_lif_saturation(-1, -32768, 255) == (1u << ESN_SAT_MEMBRANE_LOW), "membrane plus current below");
+  CHECK(esn_lif_saturation(100, 40000, 255) == (1u << ESN_SAT_CURRENT_HIGH | 1u << ESN_SAT_MEMBRANE_HIGH),
+        "both above, the clamp does not change the membrane");
+  CHECK(esn_lif_saturation(-32768, 40000, 255) == (1u << ESN_SAT_CURRENT_HIGH | 1u << ESN_SAT_CURRENT_DECIDES),
+        "clamp changing the membrane");
+  CHECK(esn_lif_saturation(-100, 32800, 255) == (1u << ESN_SAT_CURRENT_HIGH | 1u << ESN_SAT_CURRENT_DECIDES),
+        "a clamp by 33 against a membrane of -100 changes it");
+  CHECK(esn_lif_saturation(-100, 32700, 0) == 0, "leak 0 drops the membrane");
   CHECK(esn_sat(1 << 23, 24) == (1 << 23) - 1 && esn_sat(-(1 << 23) - 5, 24) == -(1 << 23), "24-bit saturation");
 }
 

@@ -20,6 +20,9 @@
      pruned       output blocks left without mask entries, bit b for block b (0)
      wdensity     probability that each of the two slots of a 2:4 group is valid (1.0)
      wmin, wmax   weight range (-64, 64)
+     alternate    1: input lanes 8 to 15 of every block take the mirrored weight range
+                  (-1 - wmax to -1 - wmin), and in layer 0 lanes 0 to 7 spike only at even
+                  timesteps and lanes 8 to 15 only at odd ones, so that currents change sign (0)
      junk         set random lanes at or above cout in mask entries (0)
      extpad       probability of 1 to 3 trailing EXT codewords after a channel's last spike (0)
      edge         probability that a channel row holds one spike on its last column (0)
@@ -116,6 +119,7 @@ typedef struct {
   uint32_t in_code_width, out_code_width, leak, threshold;
   uint32_t reset_subtract, write_membranes, classifier;
   uint32_t pruned_blocks;
+  uint32_t alternate;
   double density, later_density, retain, position_retain, weight_density, ext_pad, edge, slack;
   int weight_min, weight_max;
   int junk_lanes;
@@ -211,7 +215,7 @@ static int parse_layer_key(layer_spec *layer, const char *key, const char *value
                  {"leak", &layer->leak, 0},               {"thr", &layer->threshold, 0},
                  {"mem", &layer->write_membranes, 0},     {"cls", &layer->classifier, 0},
                  {"pruned", &layer->pruned_blocks, 0},    {"rowentries", &layer->row_entries, 0},
-                 {"present", &layer->present, 0}};
+                 {"present", &layer->present, 0},         {"alternate", &layer->alternate, 0}};
   struct {
     const char *name;
     double *field;
@@ -447,7 +451,8 @@ static int settle_layers(scenario_spec *spec) {
         layer->timesteps > 32 || layer->in_code_width < 3 || layer->in_code_width > 8 ||
         layer->out_code_width < 3 || layer->out_code_width > 8 || layer->leak > 255 ||
         layer->threshold < 1 || layer->threshold > 32767 || layer->reset_subtract > 1 ||
-        layer->write_membranes > 1 || layer->classifier > 1 || layer->weight_min > layer->weight_max ||
+        layer->write_membranes > 1 || layer->classifier > 1 || layer->alternate > 1 ||
+        layer->weight_min > layer->weight_max ||
         layer->present > 0xFFFFu || !present_fits(layer->present)) {
       printf("esn_scenario: layer %u is outside the legal ranges\n", index);
       return -1;
@@ -598,15 +603,16 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
 
         for (uint32_t channel = 0; channel < LANES; channel++) {
           uint32_t spikes = 0;
-          if (channel < live && (int)channel == layer->lone_channel) {
+          int spiking = channel < live && !(layer->alternate && (channel >= LANES / 2u) != (t & 1u));
+          if (spiking && (int)channel == layer->lone_channel) {
             if (row == layer->lone_row) columns[spikes++] = rng_below(&build->random, layer->width);
-          } else if (channel < live && (int)channel == layer->fill_channel) {
+          } else if (spiking && (int)channel == layer->fill_channel) {
             for (uint32_t column = 0; column < layer->width; column++)
               if (rng_chance(&build->random, 0.5)) columns[spikes++] = column;
             if (!spikes) columns[spikes++] = rng_below(&build->random, layer->width);
-          } else if (channel < live && rng_chance(&build->random, layer->edge))
+          } else if (spiking && rng_chance(&build->random, layer->edge))
             columns[spikes++] = layer->width - 1u;
-          else if (channel < live)
+          else if (spiking)
             for (uint32_t column = 0; column < layer->width; column++)
               if (rng_chance(&build->random, density)) columns[spikes++] = column;
           if (kind == MALFORMED_COLUMN && channel == column_channel)
@@ -725,10 +731,12 @@ static void write_weights(builder *build, const layer_spec *layer, uint32_t base
     for (uint32_t byte = 0; byte < 4u; byte++) data[byte] = (uint8_t)(header >> (8u * byte));
     for (uint32_t column = 0; column < 8u; column++) {
       int valid = (header >> (6u * (column >> 1) + 3u * (column & 1u) + 2u)) & 1u;
-      for (uint32_t lane = 0; lane < LANES; lane++)
+      int mirrored = layer->alternate && column >= 4u;
+      for (uint32_t lane = 0; lane < LANES; lane++) {
+        int weight = valid ? rng_range(&build->random, layer->weight_min, layer->weight_max) : 0;
         data[BEAT * (1u + column) + lane] =
-            valid ? (uint8_t)rng_range(&build->random, layer->weight_min, layer->weight_max)
-                  : (uint8_t)rng_next(&build->random);
+            valid ? (uint8_t)(mirrored ? -1 - weight : weight) : (uint8_t)rng_next(&build->random);
+      }
     }
     esn_image_write(build->image, base + block * ESN_WEIGHT_BLOCK_BYTES, data, sizeof data);
   }

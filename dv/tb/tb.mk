@@ -22,7 +22,8 @@ TB_MODEL_LIB ?= $(TB_BUILD)/libesn_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (chain, regs,
 # busy, repeat, abort, reset, reset_points, header, abort_states, reset_states, abort_held),
-# +read_hold the cycles that abort_held holds the descriptor AR after START, +spec lists the
+# +read_hold the cycles that abort_held holds the descriptor AR after START, +saturate=1 fails
+# a test whose chains have no neuron update of some saturation kind, +spec lists the
 # chains separated by '|', and +seed, +latency, +bp, +timeout and +verilator+seed (random flop
 # and RAM contents at time zero) are fixed per test.
 TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pads \
@@ -38,6 +39,7 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_reset_states top_matrix_short_k1 top_matrix_short_k3 top_matrix_short_k5 top_matrix_short_k7
 TB_TESTS += top_abort_desc_held top_err_desc_read top_next_err_dropped
 TB_TESTS += top_abort_desc_wait
+TB_TESTS += top_saturation
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
@@ -172,6 +174,18 @@ TB_ARGS_top_psum_hits := +verilator+seed+39 +test=chain +seed=39 +spec="h=1 w=2 
   | h=4 w=24 cin=64 cout=16 k=1 density=0.95 retain=1"
 TB_ARGS_top_neuron := +verilator+seed+36 +test=chain +seed=36 +spec="h=8 w=8 cout=24 cls=1 \
   mem=0 | h=8 w=8 reset=zero leak=0 thr=1 | h=8 w=8 leak=255 thr=32767 wmin=-128 wmax=127"
+# Membrane saturation of both signs with either reset. Dense spikes on 80 channels with weights
+# of one sign give currents past the membrane range inside the map and just below it at the
+# edges, which overflow the membrane a timestep later. The last chain alternates the sign of the
+# current at every timestep (alternate=1), so that the current's clamp changes the membrane.
+# +saturate=1 fails the test when the model counts no update of one kind.
+TB_SATURATING := h=8 w=8 cin=80 cout=32 k=3 t=6 density=0.9 retain=0.7 mem=1
+TB_ARGS_top_saturation := +verilator+seed+140 +test=chain +seed=140 +saturate=1 \
+  +spec="$(TB_SATURATING) wmin=96 wmax=127 thr=12000 leak=250 reset=sub \
+  | $(TB_SATURATING) wmin=96 wmax=127 thr=32767 leak=255 reset=zero \
+  | h=8 w=8 cin=80 cout=32 k=3 t=4 density=0.9 retain=0.7 mem=1 wmin=-128 wmax=-97 thr=64 leak=255 reset=zero \
+  | h=8 w=8 cin=64 cout=32 k=5 t=6 density=0.9 retain=0.7 mem=1 wmin=-128 wmax=-100 alternate=1 thr=100 \
+  leak=255 reset=sub"
 
 # Control, abort and reset
 TB_ARGS_top_regs := +verilator+seed+2 +test=regs +seed=2

@@ -81,6 +81,7 @@ module tb_esn_mem;
   longint unsigned aim_early;
   longint unsigned aim_late;
   int unsigned read_hold;
+  bit need_saturation;
 
   // Chain state
   logic [31:0] chain_base;
@@ -110,6 +111,21 @@ module tb_esn_mem;
     output int kind,
     output int layer
   );
+
+  // Saturated neuron updates of the model's chain: current above and below the membrane range,
+  // membrane plus current above and below it, and a current clamp that changes the membrane
+  localparam int SaturationKinds = 5;
+  import "DPI-C" function int unsigned esn_scenario_saturations(input int kind);
+  longint unsigned saturations[SaturationKinds] = '{default: 0};
+
+  task automatic check_saturations();
+    string names[SaturationKinds] = '{"current above 32767", "current below -32768", "membrane above 32767",
+                                      "membrane below -32768", "current clamp changing the membrane"};
+    for (int kind = 0; kind < SaturationKinds; kind++) begin
+      $display("saturation: %s in %0d neuron updates", names[kind], saturations[kind]);
+      if (saturations[kind] == 0) tb_error($sformatf("no neuron update of the test saturates: %s", names[kind]));
+    end
+  endtask
 
   always @(posedge clk_i) begin
     int kind;
@@ -236,6 +252,7 @@ module tb_esn_mem;
       finish_test();
     end
     chain_base = esn_scenario_chain_base();
+    for (int kind = 0; kind < SaturationKinds; kind++) saturations[kind] += esn_scenario_saturations(kind);
     if (index == 0 && thin_rows > 1) thin_later_timesteps();
     $display("[%0d] chain %0d seed %0d base 0x%08x: %s", cycle, index, seed + index, chain_base,
              chain_specs[index]);
@@ -1108,6 +1125,7 @@ module tb_esn_mem;
     if (!$value$plusargs("aim_early=%d", aim_early)) aim_early = 48;
     if (!$value$plusargs("aim_late=%d", aim_late)) aim_late = 24;
     if (!$value$plusargs("read_hold=%d", read_hold)) read_hold = 12;
+    if (!$value$plusargs("saturate=%d", need_saturation)) need_saturation = 1'b0;
     if (after_cycles == 0 && after_reads == 0 && after_writes == 0 && abort_at == "") after_reads = 24;
     split_chains(spec_list);
 
@@ -1150,6 +1168,7 @@ module tb_esn_mem;
       end
     end
 
+    if (need_saturation) check_saturations();
     finish_test();
   end
 
