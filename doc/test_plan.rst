@@ -1660,16 +1660,33 @@ Unit                        Line %  Branch %  Left uncovered and why
                                               decode. Branches 101, 102 and 109, membrane
                                               saturation: a psum beyond the 16-bit membrane
                                               range (101, 102) or a membrane plus psum that
-                                              overflows it (109). These are reachable, and
-                                              neither ``tb_neuron`` nor a top-level test
-                                              reaches them, because their psums and
-                                              membranes stay small. A case that reaches them
-                                              is a lane whose psum of one timestep passes
-                                              32,767, for example 300 events of weight 127
+                                              overflows it (109). ``top_saturation`` takes
+                                              them, but their counters stay at zero (see
+                                              below)
 ``esn_gap_writer``          98.6    100       line 205, the ``default`` arm of the state decode
 ``esn_gap_encoder``         98.7    100       line 156, the ``default`` arm of the state decode
 ``esn_binner_scan``         98.8    100       line 152, the ``default`` arm of the state decode
 ==========================  ======  ========  ===================================================
+
+No test reached the saturation branches of ``esn_neuron`` in that run, so
+we added ``top_saturation``. In a build with coverage its data file still
+gives zero for the ``if`` arms of branches 101, 102 and 109, although the
+arms around them show that they are taken. The block of lines 100 to 103
+was entered 45,056 times, and the ``else`` arm of line 101 counted 33,493
+and that of line 102 counted 28,655. That leaves 11,563 and 4,838 updates
+taken by the two ``if`` arms, which are exactly the model's counts of
+currents above 32,767 and below -32,768. The two arms of the conditional
+on line 110 inside branch 109 counted 8,891 and 4,432 against the model's
+8,881 and 4,428 membranes above and below the range. These are evaluations
+of combinational code, so the counts can differ a little from the count of
+neuron updates. ``top_neuron`` gives zero for all of these arms. A small
+Verilator 5.052 case with a function whose ``if`` arm is a ``return``
+shows the same thing. The arm's own counter stays at zero while the
+``else`` count and the results show that it is taken. So the three
+branches remain below 100% in ``make coverage`` until the tool or the
+code changes, and a waiver for them has not been written. This was
+measured with ``make tb-top_saturation`` and ``make tb-top_neuron`` on one
+coverage build, not with a whole ``make test``.
 
 The five units that were below 90% on the unit testbenches alone now give
 100% of their lines and branches: ``esn_fifo_ram``, ``esn_dma``,
