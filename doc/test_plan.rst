@@ -270,18 +270,21 @@ with what their logs show.
      - ``top_saturation``; ``make model-crosscheck`` (``saturation_*``
        cases)
      - ``test-top``, ``model-check``
-     - Four one-layer chains on 8 x 8 maps at 90% spike density with
-       final membranes written. Weights of 96 to 127 on 80 channels give
+     - Six one-layer chains at 90% spike density with final membranes
+       written, four on 8 x 8 maps and two on 1 x 1 classifier maps. Weights of 96 to 127 on 80 channels give
        currents above 32,767 inside the map and smaller ones at its edges,
        which overflow the membrane a timestep or more later, with a
        threshold of 12,000 and subtraction and with 32,767 and reset to
        zero. Weights of -128 to -97 do the same below -32,768. The last
        chain alternates the sign of the current at every timestep
        (``alternate=1``), so that the clamp of the current changes the
-       membrane. The model counts 11,563 updates with a current above
-       32,767, 4,838 below -32,768, 8,881 and 4,428 membranes above and
-       below the range and 2,579 updates in which the current's clamp
-       changes the membrane. ``+saturate=1`` fails the test when one of
+       membrane. The 1 x 1 chains (384 channels, every lane retained)
+       overflow one membrane per lane, updated on consecutive cycles, above
+       the range with subtraction and below it with reset to zero. The
+       model counts 11,563 updates with a current above 32,767, 4,838
+       below -32,768, 8,945 and 4,508 membranes above and below the range
+       and 2,579 updates in which the current's clamp changes the
+       membrane. The test passes in 130,797 cycles. ``+saturate=1`` fails the test when one of
        these counts is zero. The cross-check compares the same counts of
        the model with its windowed and dense NumPy evaluations, and its
        ``saturation_*`` cases fail without an update of each kind they
@@ -1672,19 +1675,20 @@ No test reached the saturation branches of ``esn_neuron`` in that run, so
 we added ``top_saturation``. In a build with coverage its data file still
 gives zero for the ``if`` arms of branches 101, 102 and 109, although the
 arms around them show that they are taken. The block of lines 100 to 103
-was entered 45,056 times, and the ``else`` arm of line 101 counted 33,493
-and that of line 102 counted 28,655. That leaves 11,563 and 4,838 updates
+was entered 45,248 times, and the ``else`` arm of line 101 counted 33,685
+and that of line 102 counted 28,847. That leaves 11,563 and 4,838 updates
 taken by the two ``if`` arms, which are exactly the model's counts of
 currents above 32,767 and below -32,768. The two arms of the conditional
-on line 110 inside branch 109 counted 8,891 and 4,432 against the model's
-8,881 and 4,428 membranes above and below the range. These are evaluations
+on line 110 inside branch 109 counted 8,955 and 4,512 against the model's
+8,945 and 4,508 membranes above and below the range. These are evaluations
 of combinational code, so the counts can differ a little from the count of
-neuron updates. ``top_neuron`` gives zero for all of these arms. A small
+neuron updates. In ``top_neuron`` each block and its ``else`` arms count
+8,192 and the conditional of line 110 counts zero. A small
 Verilator 5.052 case with a function whose ``if`` arm is a ``return``
 shows the same thing. The arm's own counter stays at zero while the
 ``else`` count and the results show that it is taken. So the three
-branches remain below 100% in ``make coverage`` until the tool or the
-code changes, and a waiver for them has not been written. This was
+branches stay uncovered in ``make coverage`` until the tool or the code
+changes, and no waiver has been written for them. This was
 measured with ``make tb-top_saturation`` and ``make tb-top_neuron`` on one
 coverage build, not with a whole ``make test``.
 

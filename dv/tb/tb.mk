@@ -175,17 +175,21 @@ TB_ARGS_top_psum_hits := +verilator+seed+39 +test=chain +seed=39 +spec="h=1 w=2 
 TB_ARGS_top_neuron := +verilator+seed+36 +test=chain +seed=36 +spec="h=8 w=8 cout=24 cls=1 \
   mem=0 | h=8 w=8 reset=zero leak=0 thr=1 | h=8 w=8 leak=255 thr=32767 wmin=-128 wmax=127"
 # Membrane saturation of both signs with either reset. Dense spikes on 80 channels with weights
-# of one sign give currents past the membrane range inside the map and just below it at the
-# edges, which overflow the membrane a timestep later. The last chain alternates the sign of the
-# current at every timestep (alternate=1), so that the current's clamp changes the membrane.
+# of one sign give currents past the membrane range inside the map and smaller ones at the
+# edges, which overflow the membrane one or more timesteps later. The fourth chain alternates
+# the sign of the current at every timestep (alternate=1), so that the current's clamp changes
+# the membrane.
+# The two 1 x 1 classifier chains overflow one membrane per lane, updated on consecutive cycles.
 # +saturate=1 fails the test when the model counts no update of one kind.
 TB_SATURATING := h=8 w=8 cin=80 cout=32 k=3 t=6 density=0.9 retain=0.7 mem=1
+TB_SATURATING_1X1 := h=1 w=1 cin=384 cout=16 k=1 t=6 density=0.9 cls=1 retain=1 mem=1
 TB_ARGS_top_saturation := +verilator+seed+140 +test=chain +seed=140 +saturate=1 \
   +spec="$(TB_SATURATING) wmin=96 wmax=127 thr=12000 leak=250 reset=sub \
   | $(TB_SATURATING) wmin=96 wmax=127 thr=32767 leak=255 reset=zero \
   | h=8 w=8 cin=80 cout=32 k=3 t=4 density=0.9 retain=0.7 mem=1 wmin=-128 wmax=-97 thr=64 leak=255 reset=zero \
   | h=8 w=8 cin=64 cout=32 k=5 t=6 density=0.9 retain=0.7 mem=1 wmin=-128 wmax=-100 alternate=1 thr=100 \
-  leak=255 reset=sub"
+  leak=255 reset=sub | $(TB_SATURATING_1X1) wmin=96 wmax=127 thr=12000 leak=250 reset=sub \
+  | $(TB_SATURATING_1X1) wmin=-128 wmax=-97 thr=64 leak=255 reset=zero"
 
 # Control, abort and reset
 TB_ARGS_top_regs := +verilator+seed+2 +test=regs +seed=2
