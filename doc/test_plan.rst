@@ -265,6 +265,30 @@ with what their logs show.
      - ``test-top``
      - One-layer chains with T of 9, 16, 17 and 31 on maps of 2 x 3 to
        4 x 5
+   * - Membrane saturation: a current beyond the 16-bit membrane range and
+       a membrane plus current beyond it, of both signs, with either reset
+     - ``top_saturation``; ``make model-crosscheck`` (``saturation_*``
+       cases)
+     - ``test-top``, ``model-check``
+     - Six one-layer chains at 90% spike density with final membranes
+       written, four on 8 x 8 maps and two on 1 x 1 classifier maps. Weights of 96 to 127 on 80 channels give
+       currents above 32,767 inside the map and smaller ones at its edges,
+       which overflow the membrane a timestep or more later, with a
+       threshold of 12,000 and subtraction and with 32,767 and reset to
+       zero. Weights of -128 to -97 do the same below -32,768. The last
+       chain alternates the sign of the current at every timestep
+       (``alternate=1``), so that the clamp of the current changes the
+       membrane. The 1 x 1 chains (384 channels, every lane retained)
+       overflow one membrane per lane, updated on consecutive cycles, above
+       the range with subtraction and below it with reset to zero. The
+       model counts 11,563 updates with a current above 32,767, 4,838
+       below -32,768, 8,945 and 4,508 membranes above and below the range
+       and 2,579 updates in which the current's clamp changes the
+       membrane. The test passes in 130,797 cycles. ``+saturate=1`` fails the test when one of
+       these counts is zero. The cross-check compares the same counts of
+       the model with its windowed and dense NumPy evaluations, and its
+       ``saturation_*`` cases fail without an update of each kind they
+       name.
    * - Chains whose shapes change sharply
      - ``top_shapes``; ``top_channels_wide``
      - ``test-top``
@@ -1640,16 +1664,34 @@ Unit                        Line %  Branch %  Left uncovered and why
                                               decode. Branches 101, 102 and 109, membrane
                                               saturation: a psum beyond the 16-bit membrane
                                               range (101, 102) or a membrane plus psum that
-                                              overflows it (109). These are reachable, and
-                                              neither ``tb_neuron`` nor a top-level test
-                                              reaches them, because their psums and
-                                              membranes stay small. A case that reaches them
-                                              is a lane whose psum of one timestep passes
-                                              32,767, for example 300 events of weight 127
+                                              overflows it (109). ``top_saturation`` takes
+                                              them, but their counters stay at zero (see
+                                              below)
 ``esn_gap_writer``          98.6    100       line 205, the ``default`` arm of the state decode
 ``esn_gap_encoder``         98.7    100       line 156, the ``default`` arm of the state decode
 ``esn_binner_scan``         98.8    100       line 152, the ``default`` arm of the state decode
 ==========================  ======  ========  ===================================================
+
+No test reached the saturation branches of ``esn_neuron`` in that run, so
+we added ``top_saturation``. In a build with coverage its data file still
+gives zero for the ``if`` arms of branches 101, 102 and 109, although the
+arms around them show that they are taken. The block of lines 100 to 103
+was entered 45,248 times, and the ``else`` arm of line 101 counted 33,685
+and that of line 102 counted 28,847. That leaves 11,563 and 4,838 updates
+taken by the two ``if`` arms, which are exactly the model's counts of
+currents above 32,767 and below -32,768. The two arms of the conditional
+on line 110 inside branch 109 counted 8,955 and 4,512 against the model's
+8,945 and 4,508 membranes above and below the range. These are evaluations
+of combinational code, so the counts can differ a little from the count of
+neuron updates. In ``top_neuron`` each block and its ``else`` arms count
+8,192 and the conditional of line 110 counts zero. A small
+Verilator 5.052 case with a function whose ``if`` arm is a ``return``
+shows the same thing. The arm's own counter stays at zero while the
+``else`` count and the results show that it is taken. So the three
+branches stay uncovered in ``make coverage`` until the tool or the code
+changes, and no waiver has been written for them. This was
+measured with ``make tb-top_saturation`` and ``make tb-top_neuron`` on one
+coverage build, not with a whole ``make test``.
 
 The five units that were below 90% on the unit testbenches alone now give
 100% of their lines and branches: ``esn_fifo_ram``, ``esn_dma``,
