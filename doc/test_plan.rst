@@ -376,6 +376,16 @@ with what their logs show.
        ``len0``, ``offlow``, ``offend`` and ``short``. ``MALFORMED_ROWS``,
        ``STATUS.STREAM_ERR``, ``IRQ_STATUS.STREAM`` and ``LAYERS_DONE``
        match the model.
+   * - A row that fails on its header count still ends the previous row for
+       the offset check
+     - ``top_err_countspan``
+     - ``test-top``
+     - ``countspan`` rows: a header count over ``W_in`` and a length that
+       covers the next row's packet, which starts one beat after the header.
+       Once on the 8 x 16 one-channel ``k = 1`` map with every output
+       retained, where the model expects ``MALFORMED_ROWS`` of 2, and three
+       times among overlapping ``k = 3`` windows. Registers and outputs match
+       the model, whose own case is in ``make model-test``.
    * - Bad row pointer tables
      - ``top_err_masktable``
      - ``test-top``

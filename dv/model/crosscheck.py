@@ -176,6 +176,7 @@ def load_window(memory, region, first, last, height, width, code_width):
         ok = 0 < length <= bound and offset >= dir_beats and offset + length <= region_beats \
             and offset >= previous_end
         if ok:
+            previous_end = offset + length
             counts = memory.read(region + offset * BEAT, LANES)
             total = sum(counts)
             ok = max(counts) <= width and 1 + ceil_div(total * code_width, 128) <= length
@@ -183,7 +184,6 @@ def load_window(memory, region, first, last, height, width, code_width):
             malformed += 1
             stream = True
             continue
-        previous_end = offset + length
         data_beats = ceil_div(total * code_width, 128)
         value = int.from_bytes(memory.read(region + (offset + 1) * BEAT, data_beats * BEAT), "little")
         bit = 0
@@ -851,6 +851,7 @@ GENERATED = [
     "h=50 w=30 cin=8 cout=100 k=7 p=3 t=1 retain=0.05 pretain=0.5 reset=zero mem=1",
     "@malformed=overlap:6 @malformed=short:2 @malformed=column:2 @malformed=count h=40 w=64 k=3 retain=0.9",
     "@masktable=rowfull:1 h=12 w=12; cout=20",
+    "@malformed=countspan:4 @malformed=overlap:2 h=24 w=40 cin=20 k=3 retain=0.9 slack=0.3",
 ]
 
 

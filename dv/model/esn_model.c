@@ -379,6 +379,7 @@ static void load_window(layer_state *state, uint32_t t, uint32_t in_block, uint3
     uint32_t total = 0;
     uint32_t packet = region + offset * BEAT;
     if (ok) {
+      previous_end = offset + length;
       access_beat(state, ESN_ACCESS_INPUT, packet, 0);
       esn_image_read(state->image, packet, counts, LANES);
       for (uint32_t channel = 0; channel < LANES; channel++) {
@@ -392,7 +393,6 @@ static void load_window(layer_state *state, uint32_t t, uint32_t in_block, uint3
       state->stream_err = 1;
       continue;
     }
-    previous_end = offset + length;
 
     uint32_t data_beats = esn_packet_beats(total, desc->in_code_width) - 1u;
     for (uint32_t beat = 0; beat < data_beats; beat++)

@@ -346,6 +346,86 @@ static void test_windows(void) {
         (unsigned long long)events, column);
 }
 
+/* An 8 x 16 map, one channel, k = 1 and every output retained, row y spiking at column y. Row 3's
+   header has a count of 17 and its length of 3 also covers row 4's packet, which starts one beat
+   after that header. Row 3 fails on its header but still ends the previous row at beat 11, so row
+   4 (offset 9) fails too and row 5 (offset 11) passes. */
+static void test_count_overlap(void) {
+  hand_layer layer;
+  hand_init(&layer);
+  esn_descriptor *desc = &layer.desc;
+  desc->in_height = 8;
+  desc->in_width = 16;
+  desc->in_channels = 1;
+  desc->out_channels = 1;
+  desc->kernel = 1;
+  desc->stride = 1;
+  desc->timesteps = 1;
+  desc->in_code_width = 4;
+  desc->out_code_width = 4;
+  desc->leak = 0;
+  desc->threshold = 1;
+  desc->reset_subtract = 1;
+  desc->write_membranes = 1;
+  desc->classifier = 1;
+  hand_descriptor(&layer);
+
+  /* Packets */
+  static const uint32_t offsets[8] = {2, 4, 6, 8, 9, 11, 13, 15};
+  static const uint32_t lengths[8] = {2, 2, 2, 3, 2, 2, 2, 2};
+  uint8_t beat[16];
+  for (uint32_t row = 0; row < 8; row++) {
+    uint32_t packet = 0x2000 + offsets[row] * 16u;
+    memset(beat, 0, 16);
+    beat[0] = row == 3 ? 17 : 1;
+    esn_image_write(layer.image, packet, beat, 16);
+    esn_image_write32(layer.image, 0x2000 + 4u * row, offsets[row] | lengths[row] << 24);
+    if (row == 3) continue;
+    memset(beat, 0, 16);
+    beat[0] = (uint8_t)row;
+    esn_image_write(layer.image, packet + 16u, beat, 16);
+  }
+
+  /* Weight 1 on channel 0, and all 128 positions retained */
+  esn_image_write32(layer.image, 0x20000, 0x4u);
+  memset(beat, 0, 16);
+  beat[0] = 1;
+  esn_image_write(layer.image, 0x20010, beat, 16);
+  for (uint32_t row = 0; row < 8; row++) {
+    for (uint32_t column = 0; column < 16; column++)
+      esn_image_write32(layer.image, 0x30000 + 4u * (row * 16u + column), column | row << 7 | 1u << 16);
+    esn_image_write32(layer.image, 0x38000 + 4u * row, row * 16u);
+  }
+  esn_image_write32(layer.image, 0x38020, 128);
+
+  esn_model_result result;
+  esn_model_run(layer.image, layer.desc_addr, NULL, &result);
+  CHECK(result.err_code == 0 && result.layers_done == 1, "count overlap layer ends with code %u", result.err_code);
+  CHECK(result.malformed_rows == 2 && result.stream_err, "rows 3 and 4 fail: malformed %u stream %d",
+        result.malformed_rows, result.stream_err);
+  CHECK(result.events == 6 && result.adds == 6, "six spikes pass: events %llu adds %llu",
+        (unsigned long long)result.events, (unsigned long long)result.adds);
+
+  /* Output rows 3 and 4 empty, the others one spike at column y */
+  uint32_t offset = 2;
+  for (uint32_t row = 0; row < 8; row++) {
+    int empty = row == 3 || row == 4;
+    uint32_t length = empty ? 1u : 2u;
+    uint32_t packet = 0x10000 + offset * 16u;
+    CHECK(region_entry(layer.image, 0x10000, row) == (offset | length << 24), "output row %u entry 0x%08x", row,
+          region_entry(layer.image, 0x10000, row));
+    CHECK(esn_image_read8(layer.image, packet) == (empty ? 0 : 1), "output row %u count %u", row,
+          esn_image_read8(layer.image, packet));
+    if (!empty)
+      CHECK((esn_image_read8(layer.image, packet + 16u) & 0xFu) == row, "output row %u spike at column %u", row,
+            esn_image_read8(layer.image, packet + 16u) & 0xFu);
+    offset += length;
+  }
+  CHECK(esn_image_read32(layer.image, 0x50000) == 6, "class count %u", esn_image_read32(layer.image, 0x50000));
+  esn_model_result_free(&result);
+  esn_image_free(layer.image);
+}
+
 /* Descriptor checks */
 
 static void test_descriptor(void) {
@@ -431,7 +511,7 @@ static void test_generator(void) {
     }
   }
 
-  static const char *const failing[] = {"len0", "lenbig", "offlow", "offend", "count", "short"};
+  static const char *const failing[] = {"len0", "lenbig", "offlow", "offend", "count", "short", "countspan"};
   for (uint32_t index = 0; index < sizeof failing / sizeof failing[0]; index++) {
     char spec[128];
     snprintf(spec, sizeof spec, "@malformed=%s:3 h=12 w=20 k=3 t=2 cin=20", failing[index]);
@@ -439,6 +519,14 @@ static void test_generator(void) {
     esn_model_result result = run_spec(spec, 7, &status);
     CHECK(!status && result.malformed_rows >= 3 && result.stream_err && result.err_code == 0,
           "%s rows counted %u times", failing[index], result.malformed_rows);
+    esn_model_result_free(&result);
+  }
+  for (uint32_t seed = 1; seed <= 4; seed++) {
+    int status;
+    esn_model_result result = run_spec("@malformed=countspan h=8 w=16 cin=1 cout=1 k=1 t=1 retain=1", seed, &status);
+    CHECK(!status && result.malformed_rows == 2 && result.stream_err && result.err_code == 0,
+          "a countspan row and the row it covers fail once each in one window: seed %u malformed %u", seed,
+          result.malformed_rows);
     esn_model_result_free(&result);
   }
   {
@@ -875,6 +963,7 @@ int main(void) {
   test_pointwise(1000);
   test_stride_two();
   test_windows();
+  test_count_overlap();
   test_descriptor();
   test_generator();
   test_dpi();

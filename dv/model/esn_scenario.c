@@ -45,7 +45,10 @@
                             holds as a next-layer error. The model does not see it, so @err
                             must stop the chain in an earlier layer.
      @malformed=KIND[:N]    corrupt N (1) input rows of layer 0. KIND is len0, lenbig, offlow,
-                            offend, overlap, count, short or column. The key may repeat.
+                            offend, overlap, count, short, column or countspan. The key may
+                            repeat. A countspan row y keeps only a header with a count above
+                            W_in, row y+1's packet starts on the next beat, and row y's length
+                            covers it (up to L_max).
      @desc=KIND[:L]         corrupt the descriptor of layer L (0): height, width, cin, cout,
                             kernel, stride, pad, timesteps, inw, outw, thresh, shape, nopad, align,
                             next
@@ -95,10 +98,10 @@ static int rng_range(rng *random, int low, int high) {
 /* Spec */
 
 enum { MALFORMED_LEN0, MALFORMED_LENBIG, MALFORMED_OFFLOW, MALFORMED_OFFEND, MALFORMED_OVERLAP,
-       MALFORMED_COUNT, MALFORMED_SHORT, MALFORMED_COLUMN, MALFORMED_KINDS };
+       MALFORMED_COUNT, MALFORMED_SHORT, MALFORMED_COLUMN, MALFORMED_COUNTSPAN, MALFORMED_KINDS };
 
 static const char *const malformed_names[MALFORMED_KINDS] = {
-    "len0", "lenbig", "offlow", "offend", "overlap", "count", "short", "column"};
+    "len0", "lenbig", "offlow", "offend", "overlap", "count", "short", "column", "countspan"};
 
 enum { DESC_HEIGHT, DESC_WIDTH, DESC_CIN, DESC_COUT, DESC_KERNEL, DESC_STRIDE, DESC_PAD,
        DESC_TIMESTEPS, DESC_INW, DESC_OUTW, DESC_THRESH, DESC_SHAPE, DESC_NOPAD, DESC_ALIGN, DESC_NEXT,
@@ -512,7 +515,8 @@ static int pick_targets(builder *build, const scenario_spec *spec, const layer_s
   for (int kind = 0; kind < MALFORMED_KINDS; kind++) {
     for (uint32_t repeat = 0; repeat < spec->malformed[kind]; repeat++) {
       int first = kind == MALFORMED_OVERLAP ? 1 : 0;
-      if (first > last_row || *count >= MAX_CORRUPTIONS) {
+      int last = kind == MALFORMED_COUNTSPAN ? last_row - 1 : last_row;
+      if (first > last || *count >= MAX_CORRUPTIONS) {
         printf("esn_scenario: no room for a %s row\n", malformed_names[kind]);
         return -1;
       }
@@ -522,13 +526,18 @@ static int pick_targets(builder *build, const scenario_spec *spec, const layer_s
       do {
         target.t = (int)rng_below(&build->random, layer->timesteps);
         target.block = (int)rng_below(&build->random, blocks);
-        target.row = rng_range(&build->random, first, last_row);
+        target.row = rng_range(&build->random, first, last);
         target.kind = kind;
         unique = 1;
-        for (uint32_t index = 0; index < *count; index++)
-          if (targets[index].t == target.t && targets[index].block == target.block &&
-              targets[index].row == target.row)
-            unique = 0;
+        /* A countspan row is picked last and keeps its own row and the next one to itself */
+        for (uint32_t index = 0; index < *count; index++) {
+          int row = targets[index].row;
+          int taken = row == target.row;
+          if (kind == MALFORMED_COUNTSPAN)
+            taken = taken || row == target.row + 1 ||
+                    (targets[index].kind == MALFORMED_COUNTSPAN && row + 1 == target.row);
+          if (targets[index].t == target.t && targets[index].block == target.block && taken) unique = 0;
+        }
       } while (!unique && ++tries < 1000u);
       targets[(*count)++] = target;
     }
@@ -628,11 +637,17 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
         }
 
         uint32_t length = 1u + (bit + 127u) / 128u;
+        int spanned = row > 0 &&
+                      target_kind(targets, target_count, t, block, row - 1u) == MALFORMED_COUNTSPAN;
+        if (kind == MALFORMED_COUNTSPAN) {
+          packet[count_channel] = (uint8_t)(layer->width + 1u + rng_below(&build->random, 3));
+          length = 1;
+        }
         needed[row] = length;
         uint32_t budget = dir_beats + (row + 1u) * bound;
-        if (rng_chance(&build->random, layer->slack)) {
+        if (kind != MALFORMED_COUNTSPAN && rng_chance(&build->random, layer->slack)) {
           uint32_t skip = rng_below(&build->random, 3);
-          if (offset + skip + length <= budget) offset += skip;
+          if (!spanned && offset + skip + length <= budget) offset += skip;
           uint32_t spare = 1u + rng_below(&build->random, 2);
           for (; spare && length < bound && offset + length < budget; spare--, length++)
             for (uint32_t byte = 0; byte < BEAT; byte++)
@@ -656,6 +671,10 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
             start = dir_beats + layer->height * bound - length + 1u + rng_below(&build->random, 16);
             break;
           case MALFORMED_OVERLAP: start = entries[row - 1u] & 0xFFFFFFu; break;
+          case MALFORMED_COUNTSPAN:
+            length = 1u + (entries[row + 1u] >> 24);
+            if (length > bound) length = bound;
+            break;
           case MALFORMED_SHORT:
             if (needed[row] > 1u) length = needed[row] - 1u;
             else esn_image_write8(build->image, header + rng_below(&build->random, LANES), 1);

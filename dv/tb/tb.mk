@@ -38,6 +38,7 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_reset_states top_matrix_short_k1 top_matrix_short_k3 top_matrix_short_k5 top_matrix_short_k7
 TB_TESTS += top_abort_desc_held top_err_desc_read top_next_err_dropped
 TB_TESTS += top_abort_desc_wait
+TB_TESTS += top_err_countspan
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
@@ -247,6 +248,14 @@ TB_ARGS_top_err_malformed := +verilator+seed+54 +test=chain +seed=54 \
   +spec="@malformed=len0 @malformed=lenbig h=12 w=12 t=2 | @malformed=offlow \
   @malformed=offend h=12 w=12 | @malformed=overlap:2 @malformed=count h=12 w=12 \
   | @malformed=short @malformed=column:2 h=12 w=12 | h=8 w=8"
+# A row whose header count is over W_in and whose length covers the next row's packet, which
+# starts one beat after that header. Both rows fail, because the first one still ends the
+# previous row for the offset check. First on the 8 x 16 one-channel k = 1 map with every output
+# retained, then three such rows among overlapping k = 3 windows, then the first map clean.
+TB_ONE_CHANNEL := h=8 w=16 cin=1 cout=1 k=1 t=1 retain=1 present=0x1 thr=1 wmin=1 wmax=64
+TB_ARGS_top_err_countspan := +verilator+seed+142 +test=chain +seed=142 \
+  +spec="@malformed=countspan $(TB_ONE_CHANNEL) | @malformed=countspan:3 h=16 w=24 cin=20 cout=20 \
+  k=3 t=2 retain=0.9 slack=0.3 $(TB_ACTIVE) | $(TB_ONE_CHANNEL)"
 # Streamed weights over a batch of timesteps, 512 input channels (design review case S1)
 TB_ARGS_top_streamed_batch := +verilator+seed+81 +test=chain +seed=81 +timeout=4000000 \
   +spec="h=16 w=16 cin=512 cout=16 k=3 s=1 p=1 t=4 wi=4 density=0.5"

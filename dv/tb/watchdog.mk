@@ -40,6 +40,7 @@ WATCHDOG_top_err_streamed := 138000
 WATCHDOG_top_err_desc := 30000
 WATCHDOG_top_err_shape := 28000
 WATCHDOG_top_err_malformed := 39000
+WATCHDOG_top_err_countspan := 30000
 WATCHDOG_top_err_masktable := 38000
 WATCHDOG_perf_target := 83000
 WATCHDOG_perf_skew := 114000
