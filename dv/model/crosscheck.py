@@ -192,6 +192,7 @@ def load_window(memory, region, first, last, height, width, code_width):
         ok = 0 < length <= bound and offset >= dir_beats and offset + length <= region_beats \
             and offset >= previous_end
         if ok:
+            previous_end = offset + length
             counts = memory.read(region + offset * BEAT, LANES)
             total = sum(counts)
             ok = max(counts) <= width and 1 + ceil_div(total * code_width, 128) <= length
@@ -199,7 +200,6 @@ def load_window(memory, region, first, last, height, width, code_width):
             malformed += 1
             stream = True
             continue
-        previous_end = offset + length
         data_beats = ceil_div(total * code_width, 128)
         value = int.from_bytes(memory.read(region + (offset + 1) * BEAT, data_beats * BEAT), "little")
         bit = 0
@@ -899,6 +899,7 @@ GENERATED = [
     "@masktable=rowfull:1 h=12 w=12; cout=20",
     "h=8 w=8 cin=80 cout=32 k=3 t=6 density=0.9 wmin=96 wmax=127 thr=12000 leak=250 retain=0.7",
     "h=8 w=8 cin=64 cout=32 k=5 t=6 density=0.9 wmin=-128 wmax=-100 alternate=1 thr=100 leak=255 retain=0.7",
+    "@malformed=countspan:4 @malformed=overlap:2 h=24 w=40 cin=20 k=3 retain=0.9 slack=0.3",
 ]
 
 
