@@ -122,8 +122,9 @@ in the scenario) fails. ``make model-test`` covers the check with a chain
 read in full, one weight header left out, outcomes that allow and rule out
 layer 2 of a three-layer chain, a failed descriptor read in part, a table
 read before the last field beat of its descriptor, a read of a block
-without mask entries, a ninth descriptor beat, a beat past the weights, and
-a ``MASK_TABLE`` stop with and without its broken table read.
+without mask entries, a ninth descriptor beat, a beat past the weights, a
+``MASK_TABLE`` stop with and without its broken table read, and a chain
+read once and twice with its descriptors required once.
 
 The interface fixes what a pair reads and where each structure ends, but
 not how often a structure is read. Resident and streamed weights, tile by
@@ -131,7 +132,9 @@ tile mask loads and early reads of the next layer's structures are all
 allowed, so the check asks for each beat at least once per use. It prints
 the least and the most full reads of each kind of structure for
 information (``esn_reads: full reads per structure``), but does not check
-them. These are also left open by the interface, so the check allows them
+them, except that a test can require one read of each structure of a kind
+(``+read_once``, which fails every required beat read more than once). These
+are also left open by the interface, so the check allows them
 without requiring them: the reserved descriptor beats 5 to 7, the beats of
 absent weight columns, the weights of an output block whose entries retain
 no lane below ``C_out``, and the structures of the layer that stopped other
@@ -327,6 +330,30 @@ with what their logs show.
        in the cycle after the second descriptor's request first waits. The
        request must stay up until the clear, and each of the three chains
        must meet it.
+   * - The next descriptor requested while the first window's directory is
+       read
+     - ``top_next_desc_prefetch``
+     - ``test-top``
+     - Eight chains of three 6 x 6 layers (15 to 15 channels, ``k = 7``,
+       ``p = 3``, ``T = 1``, codeword width 4) at a read latency of 4
+       cycles. The middle layer has no mask entry (``pruned=0x1``, so its
+       row pointer table is all zero). From the AR of that layer's
+       directory read (``+read_stall=output:0:220:70``) R is stalled for
+       220 cycles and AR is held for 70, so the middle layer issues its
+       empty work and the third descriptor is requested while the
+       directory read still holds the descriptor client. Every chain must
+       match the model, end with ``DONE`` and ``LAYERS_DONE`` 3
+       (``+expect_done=1``) and read every field beat of each descriptor
+       exactly once (``+read_once=desc``). Before the descriptor client
+       mux kept the sequencer's request from the DMA during the directory
+       read, the test failed. Chain 0 ended with ``ERR_CODE`` 1
+       (``DESC_RANGE``), ``ERR_ADDR`` at the third descriptor and
+       ``LAYERS_DONE`` 2 where the model expects ``DONE`` and 3, with the
+       third descriptor read 7 times, and the run stopped at 20 errors in
+       chain 2. Each of the seven other chains, run alone, ended with
+       ``DONE`` but read the third descriptor 9 times. With the mend the
+       test passes (``make tb-top_next_desc_prefetch``) in 19,252 cycles,
+       every descriptor read once.
    * - An APB access and a layer start in the first cycle after reset
      - ``top_reset``, ``top_reset_points``, ``top_regs`` (APB phases
        against the end of reset)

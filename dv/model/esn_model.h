@@ -246,7 +246,7 @@ void esn_dpi_set_fault(uint32_t addr, int is_write, uint32_t resp);
 uint32_t esn_expect_result_reg(const esn_model_result *result, uint32_t chain_base, uint32_t offset,
                                int *known);
 
-/* Structures a chain must read (esn_reads.c). The last four are DPI-C functions of both
+/* Structures a chain must read (esn_reads.c). The last five are DPI-C functions of both
    testbenches. */
 
 void esn_reads_clear(void);
@@ -255,6 +255,7 @@ void esn_reads_begin(unsigned int chain_base);
 int esn_reads_note(unsigned int addr, unsigned int beats);
 void esn_reads_freeze(void);
 int esn_reads_check(unsigned int layers_done, unsigned int err_code, int counts_sent);
+void esn_reads_once(unsigned int kinds);
 
 /* Comparison of a written memory against the expectation */
 

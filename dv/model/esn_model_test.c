@@ -767,6 +767,17 @@ static void test_reads(void) {
           missing);
   }
 
+  /* One read of every descriptor, when it is required */
+  esn_reads_once(1u << ESN_AREA_DESCRIPTOR);
+  for (int passes = 1; passes <= 2; passes++) {
+    esn_reads_begin(chain_base);
+    for (int pass = 0; pass < passes; pass++) read_chain(0, &empty_block, &first_weights);
+    esn_reads_freeze();
+    int failures = esn_reads_check(3, ESN_ERR_NONE, 0);
+    CHECK((failures != 0) == (passes > 1), "descriptors required once and read %d times: %d failures", passes, failures);
+  }
+  esn_reads_once(0);
+
   /* The layer that stopped and the layers after it */
   uint32_t outcomes[][3] = {{0, ESN_ERR_ABORTED, 1}, {1, ESN_ERR_AXI_READ, 0}, {2, ESN_ERR_AXI_WRITE, 0},
                             {1, ESN_ERR_DESC_RANGE, 1}, {2, ESN_ERR_DESC_ALIGN, 1}};

@@ -79,6 +79,9 @@ static struct {
   uint32_t reported;
 } reads;
 
+/* Kinds whose structures must be read exactly once in a use, bit k for kind k */
+static unsigned int once_kinds;
+
 static const char *kind_name(int kind) {
   switch (kind) {
     case ESN_AREA_DESCRIPTOR: return "descriptor";
@@ -277,6 +280,8 @@ void esn_reads_clear(void) {
   reads.reported = 0;
 }
 
+void esn_reads_once(unsigned int kinds) { once_kinds = kinds; }
+
 /* A use of a chain starts with its START (or binner start) and ends when the chain ends */
 void esn_reads_begin(unsigned int chain_base) {
   reads.current = USE_UNKNOWN_CHAIN;
@@ -446,8 +451,9 @@ typedef struct {
    block reports them, and whether the class frame was sent. Every required beat of the layers
    done must have been read, and of the layer that stopped as described at must_read. A table
    error needs a broken entry of that layer read, and no structure beyond what may_read allows
-   may have been read. How often each structure was read is printed, but not checked, because
-   the interface fixes no count. Returns the number of failures. */
+   may have been read. How often each structure was read is printed. The interface fixes no
+   count, so it is checked only for the kinds given to esn_reads_once, whose required beats
+   must then be read once each. Returns the number of failures. */
 int esn_reads_check(unsigned int layers_done, unsigned int err_code, int counts_sent) {
   if (reads.ended <= 0) {
     printf("esn_reads: %s\n", reads.ended == USE_NOT_STARTED      ? "reads were logged with no chain started"
@@ -491,6 +497,11 @@ int esn_reads_check(unsigned int layers_done, unsigned int err_code, int counts_
     if (!times) {
       failures++;
       if (reported++ < REPORT_LIMIT) report_beat(plan, item, "was never read");
+    } else if (times > 1u && ((once_kinds >> item->kind) & 1u)) {
+      char text[48];
+      snprintf(text, sizeof text, "was read %u times, once is required", times);
+      failures++;
+      if (reported++ < REPORT_LIMIT) report_beat(plan, item, text);
     }
     if (index == 0 || plan->required[index - 1u].structure != item->structure || times < structure_reads)
       structure_reads = times;
@@ -523,6 +534,12 @@ int esn_reads_check(unsigned int layers_done, unsigned int err_code, int counts_
   static const char *const names[] = {"descriptors", "row pointer tables", "mask streams", "weight blocks",
                                       "class count reads"};
   const char *separator = ":";
+  if (once_kinds) {
+    printf("esn_reads: one read required of every");
+    for (size_t index = 0, named = 0; index < sizeof order / sizeof order[0]; index++)
+      if ((once_kinds >> order[index]) & 1u) printf("%s %s", named++ ? "," : "", kind_name(order[index]));
+    printf("\n");
+  }
   printf("esn_reads: full reads per structure, for information because the interface fixes no count");
   for (size_t index = 0; index < sizeof order / sizeof order[0]; index++) {
     const read_counts *kind = &counts[order[index]];

@@ -60,6 +60,7 @@ module esn_axi_mem #(
   int unsigned write_latency = 40;
   int unsigned backpressure = 0;
   int unsigned read_hold = 0;
+  int unsigned read_stall = 0;
 
   // Traffic statistics for the test sequences
   longint unsigned read_bursts = 0;
@@ -101,6 +102,11 @@ module esn_axi_mem #(
   // arready stays low for the next cycles, as a busy interconnect would hold it
   function automatic void hold_reads(input int unsigned cycles);
     read_hold = cycles;
+  endfunction
+
+  // No R beat starts for the next cycles, while AR stays open
+  function automatic void stall_reads(input int unsigned cycles);
+    read_stall = cycles;
   endfunction
 
   function automatic bit gap();
@@ -147,6 +153,7 @@ module esn_axi_mem #(
     write_beats_pending.delete();
     response_queue.delete();
     read_beat_index  = 0;
+    read_stall       = 0;
     write_beat_index = 0;
     write_burst_resp = 2'b00;
   endfunction
@@ -234,7 +241,7 @@ module esn_axi_mem #(
         end
       end
       if (!s_axi_rvalid_o || s_axi_rready_i) begin
-        if (read_queue.size() != 0 && read_queue[0].due <= cycle && !gap()) begin
+        if (read_queue.size() != 0 && read_queue[0].due <= cycle && read_stall == 0 && !gap()) begin
           logic [ 31:0] addr;
           bit   [127:0] data;
           int unsigned  resp;
@@ -250,6 +257,7 @@ module esn_axi_mem #(
           s_axi_rvalid_o <= 1'b0;
         end
       end
+      if (read_stall != 0) read_stall--;
 
       // Write data, one beat a cycle once its burst address is known
       if (write_queue.size() != 0 && write_beats_pending.size() != 0) retire_write_beat();

@@ -20,6 +20,7 @@ package esn_tb_pkg;
     input int unsigned seed
   );
   import "DPI-C" function int unsigned esn_scenario_chain_base();
+  import "DPI-C" function int unsigned esn_scenario_layers();
   import "DPI-C" function int unsigned esn_scenario_held_beat();
   import "DPI-C" function int unsigned esn_expect_reg(
     input int unsigned offset,
@@ -45,6 +46,7 @@ package esn_tb_pkg;
     input int unsigned err_code,
     input int counts_sent
   );
+  import "DPI-C" function void esn_reads_once(input int unsigned kinds);
 
   // Register offsets
   localparam int unsigned RegId = 32'h000;

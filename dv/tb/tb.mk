@@ -22,7 +22,11 @@ TB_MODEL_LIB ?= $(TB_BUILD)/libesn_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (chain, regs,
 # busy, repeat, abort, reset, reset_points, header, abort_states, reset_states, abort_held),
-# +read_hold the cycles that abort_held holds the descriptor AR after START, +spec lists the
+# +read_hold the cycles that abort_held holds the descriptor AR after START, +read_stall=
+# KIND:LAYER:CYCLES[:HOLD] stalls R for CYCLES cycles and holds arready low for HOLD cycles
+# from the first AR of that area (desc, input, weight, mask, rowptr or output) of that layer
+# after each START, +read_once=KIND requires one read of every
+# structure of that kind, +expect_done=1 requires DONE after every layer, +spec lists the
 # chains separated by '|', and +seed, +latency, +bp, +timeout and +verilator+seed (random flop
 # and RAM contents at time zero) are fixed per test.
 TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pads \
@@ -38,6 +42,7 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_reset_states top_matrix_short_k1 top_matrix_short_k3 top_matrix_short_k5 top_matrix_short_k7
 TB_TESTS += top_abort_desc_held top_err_desc_read top_next_err_dropped
 TB_TESTS += top_abort_desc_wait
+TB_TESTS += top_next_desc_prefetch
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
@@ -274,6 +279,17 @@ TB_ARGS_top_next_masktable := +verilator+seed+104 +test=chain +seed=104 +spec="@
 TB_ARGS_top_next_err_dropped := +verilator+seed+139 +test=chain +seed=139 +latency=20 +wlatency=600 \
   +spec="@err=write:count:1 @held=read:rowptr:1:1 h=8 w=8 cin=16 cout=16 t=2 cls=1; cout=16 \
   | @err=write:count:1 @resp=decerr @held=read:desc:2:1 h=8 w=8 cin=16 cout=32 t=2 cls=1; cout=16"
+# A middle layer without any mask entry, whose (empty) work is issued while R stalls under the
+# first-window directory prefetch, so that the next descriptor is requested while the prefetch
+# holds the descriptor client. AR is also held for the first 70 cycles of the stall, so that
+# the requests made in that time wait for AR together. Every chain must end DONE with each
+# descriptor read once.
+TB_PREFETCH_CHAIN := h=6 w=6 cin=15 cout=15 k=7 s=1 p=3 t=1 wi=4 wo=4; cout=15 k=7 s=1 p=3 wo=4 \
+  pruned=0x1; cout=15 k=7 s=1 p=3 wo=4
+TB_ARGS_top_next_desc_prefetch := +verilator+seed+140 +test=chain +seed=140 +latency=4 \
+  +read_stall=output:0:220:70 +read_once=desc +expect_done=1 +spec="$(TB_PREFETCH_CHAIN) \
+  | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN) \
+  | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN)"
 # ABORT shortly after the second layer's descriptor is read
 TB_ARGS_top_abort_next := +verilator+seed+105 +test=abort +seed=105 +abort_at=desc:1 +after_cycles=30 \
   +spec="h=16 w=16 cin=16 cout=32 t=2; cout=16 k=3"

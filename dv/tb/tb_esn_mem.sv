@@ -81,6 +81,12 @@ module tb_esn_mem;
   longint unsigned aim_early;
   longint unsigned aim_late;
   int unsigned read_hold;
+  int read_stall_kind;
+  int read_stall_layer;
+  int unsigned read_stall_cycles;
+  int unsigned read_stall_hold;
+  bit read_stall_armed;
+  bit expect_done;
 
   // Chain state
   logic [31:0] chain_base;
@@ -127,6 +133,14 @@ module tb_esn_mem;
           && kind == abort_area_kind && layer == abort_area_layer) begin
         area_seen = 1'b1;
         area_seen_cycle = cycle;
+      end
+      if (read_stall_armed && esn_area_at(m_axi_araddr, kind, layer) != 0 && kind == read_stall_kind
+          && layer == read_stall_layer) begin
+        read_stall_armed = 1'b0;
+        u_memory.stall_reads(read_stall_cycles);
+        if (read_stall_hold != 0) u_memory.hold_reads(read_stall_hold);
+        $display("[%0d] R stalled for %0d cycles and AR held for %0d from the AR at 0x%08x", cycle,
+                 read_stall_cycles, read_stall_hold, m_axi_araddr);
       end
     end
   end
@@ -254,6 +268,7 @@ module tb_esn_mem;
     reg_write(RegIrqEnable, IrqChainEnd);
     u_memory.clear_errors();
     if (read_hold != 0) u_memory.hold_reads(read_hold + 3);
+    read_stall_armed = read_stall_kind >= 0;
     reg_write(RegCtrl, ctrl);
     start_cycle   = cycle;
     esn_reads_begin(chain_base);
@@ -427,6 +442,13 @@ module tb_esn_mem;
             "SPU_BUSY%0d %0d above CYCLES %0d", spu, snapshot(RegSpuBusy0 + spu * 4), busy_cycles));
     if (adds > busy_cycles * PeakAddsPerCycle)
       tb_error($sformatf("ADDS %0d above the peak for %0d cycles", adds, busy_cycles));
+
+    // A chain of valid layers must complete, whatever the model predicts
+    if (expect_done && (snapshot(RegErrCode) != 0 || (snapshot(RegIrqStatus) & IrqChainEnd) != IrqDone
+                        || snapshot(RegLayersDone) != esn_scenario_layers()))
+      tb_error($sformatf("chain of %0d layers ended with IRQ_STATUS 0x%0x ERR_CODE %0d ERR_ADDR 0x%08x LAYERS_DONE %0d, DONE after every layer is required",
+                         esn_scenario_layers(), snapshot(RegIrqStatus), snapshot(RegErrCode),
+                         snapshot(RegErrAddr), snapshot(RegLayersDone)));
 
     check_reads(snapshot(RegLayersDone));
 
@@ -1064,6 +1086,36 @@ module tb_esn_mem;
     if (abort_area_kind < 0) tb_error($sformatf("bad +abort_at=%s", text));
   endfunction
 
+  // Area kinds as the scenario numbers them
+  function automatic int area_kind(string name);
+    string kinds[6] = '{"desc", "input", "weight", "mask", "rowptr", "output"};
+    foreach (kinds[i]) if (name == kinds[i]) return i;
+    return -1;
+  endfunction
+
+  // +read_stall=KIND:LAYER:CYCLES[:HOLD] stalls R for CYCLES cycles, and holds arready low for
+  // HOLD cycles, from the first AR of that area of that layer, once per START
+  function automatic void parse_read_stall(string text);
+    int colons[$];
+    for (int i = 0; i < text.len(); i++) if (text[i] == ":") colons.push_back(i);
+    colons.push_back(text.len());
+    if (colons.size() == 3 || colons.size() == 4) begin
+      read_stall_kind = area_kind(text.substr(0, colons[0] - 1));
+      read_stall_layer = text.substr(colons[0] + 1, colons[1] - 1).atoi();
+      read_stall_cycles = text.substr(colons[1] + 1, colons[2] - 1).atoi();
+      if (colons.size() == 4) read_stall_hold = text.substr(colons[2] + 1, colons[3] - 1).atoi();
+    end
+    if (read_stall_kind < 0 || read_stall_cycles == 0) tb_error($sformatf("bad +read_stall=%s", text));
+  endfunction
+
+  // +read_once=KIND requires exactly one read of each structure of that kind in a use
+  function automatic void parse_read_once(string text);
+    int kind = area_kind(text);
+    if (kind < 0 || kind == area_kind("input") || kind == area_kind("output"))
+      tb_error($sformatf("bad +read_once=%s", text));
+    else esn_reads_once(32'h1 << kind);
+  endfunction
+
   // Splits the '|' separated chains of +spec
   function automatic void split_chains(string text);
     int first = 0;
@@ -1077,6 +1129,7 @@ module tb_esn_mem;
   endfunction
 
   initial begin
+    string text;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
@@ -1108,6 +1161,14 @@ module tb_esn_mem;
     if (!$value$plusargs("aim_early=%d", aim_early)) aim_early = 48;
     if (!$value$plusargs("aim_late=%d", aim_late)) aim_late = 24;
     if (!$value$plusargs("read_hold=%d", read_hold)) read_hold = 12;
+    read_stall_kind = -1;
+    read_stall_layer = 0;
+    read_stall_cycles = 0;
+    read_stall_hold = 0;
+    read_stall_armed = 1'b0;
+    if ($value$plusargs("read_stall=%s", text)) parse_read_stall(text);
+    if ($value$plusargs("read_once=%s", text)) parse_read_once(text);
+    if (!$value$plusargs("expect_done=%d", expect_done)) expect_done = 1'b0;
     if (after_cycles == 0 && after_reads == 0 && after_writes == 0 && abort_at == "") after_reads = 24;
     split_chains(spec_list);
 
