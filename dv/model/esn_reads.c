@@ -540,7 +540,8 @@ int esn_reads_check(unsigned int layers_done, unsigned int err_code, int counts_
       if ((once_kinds >> order[index]) & 1u) printf("%s %s", named++ ? "," : "", kind_name(order[index]));
     printf("\n");
   }
-  printf("esn_reads: full reads per structure, for information because the interface fixes no count");
+  printf("esn_reads: full reads per structure%s",
+         once_kinds ? "" : ", for information because the interface fixes no count");
   for (size_t index = 0; index < sizeof order / sizeof order[0]; index++) {
     const read_counts *kind = &counts[order[index]];
     if (!kind->structures) continue;

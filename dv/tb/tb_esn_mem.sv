@@ -1190,12 +1190,12 @@ module tb_esn_mem;
     if (after_cycles == 0 && after_reads == 0 && after_writes == 0 && abort_at == "") after_reads = 24;
     split_chains(spec_list);
 
+    // Power-on reset, falling after time zero so that it makes an edge. The memory reads its
+    // settings at time zero, so they are printed after it.
+    #1ps rst_ni = 1'b0;
     $display("test %s (%s), seed %0d, read latency %0d, write latency %0d, backpressure %0d%%",
              test_name, test_kind, seed, u_memory.read_latency, u_memory.write_latency,
              u_memory.backpressure);
-
-    // Power-on reset, falling after time zero so that it makes an edge
-    #1ps rst_ni = 1'b0;
     repeat (ResetCycles) @(posedge clk_i);
     @(negedge clk_i);
     rst_ni = 1'b1;
