@@ -7,7 +7,7 @@ cases through it and reported faults they could show. A second reading of
 the plan added cases S1 to S6, a reading of the closure changes added C1 to
 C6, and a reading of a withdrawn plan to count the four-weight limit per lane
 added D1 to D3. A reading of the landed design, its runs and its known
-issues added E1 to E7. The table keeps each case that held, the fix
+issues added E1 to E8. The table keeps each case that held, the fix
 that was made and the test or run that covers it. Tests named ``top_*`` and
 ``perf_*`` are in ``make test-top`` unless marked as in ``make
 test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
@@ -388,3 +388,20 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
        is reported.
      - ``top_next_err_dropped`` (late class count write error while a row
        pointer table or descriptor read error of layer 1 is held)
+   * - E8
+     - A middle layer without mask entries finishes its issue while the
+       first window's directory read still owns the descriptor client. The
+       sequencer's request for the next descriptor reached the DMA although
+       the sequencer saw no ready, so the DMA read the descriptor again and
+       again, and the sequencer took beats of two reads as one descriptor
+       (``DESC_RANGE`` on a valid chain, or surplus beats for the next user
+       of the client).
+     - high
+     - While the class count read or the prefetch owns the descriptor
+       client, the sequencer's request is neither passed to the DMA nor
+       answered. A bound checker asserts that the DMA takes a request on a
+       shared client exactly when its user sees it taken, with the user's
+       request.
+     - ``top_next_desc_prefetch`` (eight chains with an R stall from the
+       middle layer's directory read, one read of every descriptor
+       required); ``esn_core_chk`` in every top-level simulation
