@@ -505,28 +505,62 @@ with what their logs show.
 Results
 ~~~~~~~
 
-The last runs of both lists, each with ``JOBS=2`` on a shared 8-core machine
-under a load average of about 20, after a testbench build of 17 minutes:
+The last runs of both lists, each with ``JOBS=2`` on a shared 8-core
+machine. ``make test-top`` ran under a load average of about 20, after a
+testbench build of 17 minutes, and ``make test-top-long`` ran on the merged
+design under a load average of 6 to 8, after a build of 4 minutes:
 
 ======================  =====  ======  ===========  ======  ============
 Target                  Tests  Passed  Known fails  Failed  Wall-clock
 ======================  =====  ======  ===========  ======  ============
 ``make test-top``       64     63      1            0       25 minutes
-``make test-top-long``  19     19      0            0       23 minutes
+``make test-top-long``  19     19      0            0       6.3 minutes
 ======================  =====  ======  ===========  ======  ============
 
 Both lists ran with the read check that fails reads outside every readable
 structure. ``make test-top`` then ran again with the structure read check
 and ``top_abort_desc_held`` (65 tests, 64 passed, ``perf_target`` the known
 failure, 38 minutes at a load average above 30), and ``top_err_desc_read``
-passed on its own after it. ``make test-top-long`` has not run with the
-structure read check. The known failure is ``perf_target`` at 0.342 of the 512-add peak
+passed on its own after it. ``make test-top-long`` ran with the structure
+read check. The known failure is ``perf_target`` at 0.342 of the 512-add peak
 against the required 0.35. The eight tests added to ``make test-top`` for
 the header, the aimed aborts and resets, T from 9 to 31 and the short shape
 matrices took 512 of the list's 2,787 seconds of test time (from the start
 of each log to its status file). The longest of them are
 ``top_abort_states`` (110 s, 217 aimed aborts) and ``top_reset_states``
 (100 s, 217 aimed resets), and ``top_matrix_short_k7`` (98 s).
+
+The long list ran two tests at a time, so its 726 seconds of test time took
+6.3 minutes. A second run with the watchdogs below gave the same cycles for
+every test and took 6.4 minutes. Times are the simulator's own wall-clock
+from each log. In this run ``perf_target_w8`` reached 0.342 of the 512-add
+peak, ``perf_chain`` spent 3,150 cycles between layer 0's last add and layer
+1's first add, and ``top_review_r11`` kept the SPUs busy 0.613 of its cycles
+with no SPU cycle waiting for weights.
+
+=========================  ========  ========  ==========
+Test                       Cycles    Watchdog  Wall-clock
+=========================  ========  ========  ==========
+``top_channels_512``       144,160   577,000   98 s
+``top_map_128``            50,923    204,000   34 s
+``top_abort_streamed``     27,521    111,000   16 s
+``top_reset_streamed``     47,398    190,000   28 s
+``top_random_1``           24,430    98,000    16 s
+``top_random_2``           13,137    53,000    9 s
+``top_random_3``           67,347    270,000   46 s
+``top_latency_1``          5,950     24,000    4 s
+``top_latency_600``        13,587    55,000    10 s
+``top_streamed_batch``     137,502   551,000   104 s
+``perf_target_w8``         20,830    84,000    16 s
+``perf_chain``             49,506    199,000   31 s
+``top_matrix_k1``          23,915    96,000    21 s
+``top_matrix_k3``          64,881    260,000   50 s
+``top_matrix_k5``          96,106    385,000   66 s
+``top_matrix_k7``          132,563   531,000   89 s
+``top_review_r11``         13,189    53,000    9 s
+``top_matrix_k3_bp``       76,902    308,000   53 s
+``top_ring_private``       40,727    163,000   27 s
+=========================  ========  ========  ==========
 
 With the stricter structure read check, the header's reset values, the
 shared ``ABORT`` read-out, ``top_next_err_dropped`` and the ``large`` tables
@@ -660,7 +694,19 @@ On the merged design ``make test-sensor`` passed all 26 tests, including the
 six that had failed on the rules of the result registers, the idle close and
 the class words of an errored beat, so ``TB_SENSOR_KNOWN_FAIL`` is empty. In
 ``sensor_class_read_error`` two words of the first beat go out before the
-error on the second. ``make test-sensor-long`` was not run on this design.
+error on the second. ``make test-sensor-long`` passed all three tests on the
+merged design in 9.4 minutes after a build of 4.4 minutes, at a load average
+of about 10, and again in 8.8 minutes with the watchdogs below.
+``sensor_many`` takes most of the list, and the other two run beside it:
+
+==================  ========  =========  ==========
+Test                Cycles    Watchdog   Wall-clock
+==================  ========  =========  ==========
+``sensor_map_128``  154,500   618,000    147 s
+``sensor_deep``     59,880    240,000    54 s
+``sensor_many``     676,473   2,706,000  508 s
+==================  ========  =========  ==========
+
 With the read checks above and ``sensor_reset_class`` added, ``make
 test-sensor`` passed all 27 tests in about 15 minutes after an 8-minute
 build, at a load average above 30. ``make cover-report`` over that run and
@@ -1378,9 +1424,10 @@ stopped before the end so that the slot could go to other builds. They
 measured 55 of the 87 ``esn_mem`` tests (47 of the first list and 8 of the
 long list) and, of the ``esn_sensor`` tests, only ``sensor_smoke``.
 ``perf_target`` counts as measured, because it runs to its end and fails
-only its throughput figure, as listed in ``TB_KNOWN_FAIL``. The long-list
-and sparsity tests that did not run carry ten times an estimate taken from
-the nearest measured run (for the perf layers, the README's ``CYCLES``).
+only its throughput figure, as listed in ``TB_KNOWN_FAIL``. The tests of
+both long lists were measured later, on the merged design, and carry four
+times those runs. The sparsity tests still carry ten times an estimate taken
+from the nearest measured run (for the perf layers, the README's ``CYCLES``).
 The other tests of the two CI lists keep the testbench default of
 2,000,000 cycles until they are measured, and the fragment lists them in
 groups of their own.

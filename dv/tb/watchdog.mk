@@ -75,23 +75,21 @@ WATCHDOG_top_channels_512 := 577000
 WATCHDOG_top_map_128 := 204000
 WATCHDOG_top_abort_streamed := 111000
 WATCHDOG_top_reset_streamed := 190000
-WATCHDOG_top_random_1 := 100000
-WATCHDOG_top_random_2 := 63000
+WATCHDOG_top_random_1 := 98000
+WATCHDOG_top_random_2 := 53000
 WATCHDOG_top_random_3 := 270000
-WATCHDOG_top_latency_1 := 25000
-
-# esn_mem long list, not run: ten times an estimate from the nearest measured run
-WATCHDOG_top_latency_600 := 600000
-WATCHDOG_top_streamed_batch := 6000000
-WATCHDOG_perf_target_w8 := 250000
-WATCHDOG_perf_chain := 1000000
-WATCHDOG_top_matrix_k1 := 360000
-WATCHDOG_top_matrix_k3 := 630000
-WATCHDOG_top_matrix_k5 := 810000
-WATCHDOG_top_matrix_k7 := 1040000
-WATCHDOG_top_review_r11 := 300000
-WATCHDOG_top_matrix_k3_bp := 1260000
-WATCHDOG_top_ring_private := 1300000
+WATCHDOG_top_latency_1 := 24000
+WATCHDOG_top_latency_600 := 55000
+WATCHDOG_top_streamed_batch := 551000
+WATCHDOG_perf_target_w8 := 84000
+WATCHDOG_perf_chain := 199000
+WATCHDOG_top_matrix_k1 := 96000
+WATCHDOG_top_matrix_k3 := 260000
+WATCHDOG_top_matrix_k5 := 385000
+WATCHDOG_top_matrix_k7 := 531000
+WATCHDOG_top_review_r11 := 53000
+WATCHDOG_top_matrix_k3_bp := 308000
+WATCHDOG_top_ring_private := 163000
 
 # Sparsity runs, not run: ten times an estimate from the nearest measured run
 WATCHDOG_perf_sparsity_50 := 750000
@@ -128,10 +126,10 @@ WATCHDOG_sensor_result_race := 228000
 WATCHDOG_sensor_header := 5000
 WATCHDOG_sensor_class_read_error := 109000
 
-# esn_sensor long list, not run: ten times an estimate from the nearest measured run
-WATCHDOG_sensor_map_128 := 4000000
-WATCHDOG_sensor_deep := 1000000
-WATCHDOG_sensor_many := 5000000
+# esn_sensor long list
+WATCHDOG_sensor_map_128 := 618000
+WATCHDOG_sensor_deep := 240000
+WATCHDOG_sensor_many := 2706000
 
 # The watchdog goes ahead of a test's own plusargs, because the testbench takes the first
 # +timeout it is given. A test without a value keeps the testbench default, with a warning.
