@@ -22,7 +22,12 @@ TB_MODEL_LIB ?= $(TB_BUILD)/libesn_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (chain, regs,
 # busy, repeat, abort, reset, reset_points, header, abort_states, reset_states, abort_held),
-# +read_hold the cycles that abort_held holds the descriptor AR after START, +spec lists the
+# +read_hold the cycles that abort_held holds the descriptor AR after START, +read_stall=
+# KIND:LAYER:CYCLES[:HOLD] stalls R for CYCLES cycles and holds arready low for HOLD cycles
+# from the first AR of that area (desc, input, weight, mask, rowptr or output) of that layer
+# after each START, +read_once=KIND requires one read of every structure of that kind,
+# +expect_done=1 requires DONE after every layer, +saturate=1 fails a test whose chains
+# have no neuron update of some saturation kind, +spec lists the
 # chains separated by '|', and +seed, +latency, +bp, +timeout and +verilator+seed (random flop
 # and RAM contents at time zero) are fixed per test.
 TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pads \
@@ -38,13 +43,17 @@ TB_TESTS := top_smoke top_regs top_shapes top_k1 top_k3 top_k5 top_k7 top_k3_pad
   top_reset_states top_matrix_short_k1 top_matrix_short_k3 top_matrix_short_k5 top_matrix_short_k7
 TB_TESTS += top_abort_desc_held top_err_desc_read top_next_err_dropped
 TB_TESTS += top_abort_desc_wait
+TB_TESTS += top_saturation
+TB_TESTS += top_err_countspan
+TB_TESTS += top_next_desc_prefetch
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
   top_matrix_k3_bp top_ring_private
 
 # Known failures, one reason each:
-#   perf_target           the target layer reaches 0.342 of the 512-add peak, 0.35 is required
+#   perf_target           the target layer reaches 0.342 of the 512-add peak (3,591,998 adds in
+#                         20,510 cycles), 0.35 is required
 TB_KNOWN_FAIL := perf_target
 
 TB_K1 := k=1 s=1 wo=3; k=1 s=1 wo=4; k=1 s=1 wo=5; k=1 s=1 wo=6; k=1 s=1 wo=7; k=1 s=1 wo=8
@@ -172,6 +181,22 @@ TB_ARGS_top_psum_hits := +verilator+seed+39 +test=chain +seed=39 +spec="h=1 w=2 
   | h=4 w=24 cin=64 cout=16 k=1 density=0.95 retain=1"
 TB_ARGS_top_neuron := +verilator+seed+36 +test=chain +seed=36 +spec="h=8 w=8 cout=24 cls=1 \
   mem=0 | h=8 w=8 reset=zero leak=0 thr=1 | h=8 w=8 leak=255 thr=32767 wmin=-128 wmax=127"
+# Membrane saturation of both signs with either reset. Dense spikes on 80 channels with weights
+# of one sign give currents past the membrane range inside the map and smaller ones at the
+# edges, which overflow the membrane one or more timesteps later. The fourth chain alternates
+# the sign of the current at every timestep (alternate=1), so that the current's clamp changes
+# the membrane.
+# The two 1 x 1 classifier chains overflow one membrane per lane, updated on consecutive cycles.
+# +saturate=1 fails the test when the model counts no update of one kind.
+TB_SATURATING := h=8 w=8 cin=80 cout=32 k=3 t=6 density=0.9 retain=0.7 mem=1
+TB_SATURATING_1X1 := h=1 w=1 cin=384 cout=16 k=1 t=6 density=0.9 cls=1 retain=1 mem=1
+TB_ARGS_top_saturation := +verilator+seed+140 +test=chain +seed=140 +saturate=1 \
+  +spec="$(TB_SATURATING) wmin=96 wmax=127 thr=12000 leak=250 reset=sub \
+  | $(TB_SATURATING) wmin=96 wmax=127 thr=32767 leak=255 reset=zero \
+  | h=8 w=8 cin=80 cout=32 k=3 t=4 density=0.9 retain=0.7 mem=1 wmin=-128 wmax=-97 thr=64 leak=255 reset=zero \
+  | h=8 w=8 cin=64 cout=32 k=5 t=6 density=0.9 retain=0.7 mem=1 wmin=-128 wmax=-100 alternate=1 thr=100 \
+  leak=255 reset=sub | $(TB_SATURATING_1X1) wmin=96 wmax=127 thr=12000 leak=250 reset=sub \
+  | $(TB_SATURATING_1X1) wmin=-128 wmax=-97 thr=64 leak=255 reset=zero"
 
 # Control, abort and reset
 TB_ARGS_top_regs := +verilator+seed+2 +test=regs +seed=2
@@ -246,6 +271,14 @@ TB_ARGS_top_err_malformed := +verilator+seed+54 +test=chain +seed=54 \
   +spec="@malformed=len0 @malformed=lenbig h=12 w=12 t=2 | @malformed=offlow \
   @malformed=offend h=12 w=12 | @malformed=overlap:2 @malformed=count h=12 w=12 \
   | @malformed=short @malformed=column:2 h=12 w=12 | h=8 w=8"
+# A row whose header count is over W_in and whose length covers the next row's packet, which
+# starts one beat after that header. Both rows fail, because the first one still ends the
+# previous row for the offset check. First on the 8 x 16 one-channel k = 1 map with every output
+# retained, then three such rows among overlapping k = 3 windows, then the first map clean.
+TB_ONE_CHANNEL := h=8 w=16 cin=1 cout=1 k=1 t=1 retain=1 present=0x1 thr=1 wmin=1 wmax=64
+TB_ARGS_top_err_countspan := +verilator+seed+142 +test=chain +seed=142 \
+  +spec="@malformed=countspan $(TB_ONE_CHANNEL) | @malformed=countspan:3 h=16 w=24 cin=20 cout=20 \
+  k=3 t=2 retain=0.9 slack=0.3 $(TB_ACTIVE) | $(TB_ONE_CHANNEL)"
 # Streamed weights over a batch of timesteps, 512 input channels (design review case S1)
 TB_ARGS_top_streamed_batch := +verilator+seed+81 +test=chain +seed=81 +timeout=4000000 \
   +spec="h=16 w=16 cin=512 cout=16 k=3 s=1 p=1 t=4 wi=4 density=0.5"
@@ -274,6 +307,17 @@ TB_ARGS_top_next_masktable := +verilator+seed+104 +test=chain +seed=104 +spec="@
 TB_ARGS_top_next_err_dropped := +verilator+seed+139 +test=chain +seed=139 +latency=20 +wlatency=600 \
   +spec="@err=write:count:1 @held=read:rowptr:1:1 h=8 w=8 cin=16 cout=16 t=2 cls=1; cout=16 \
   | @err=write:count:1 @resp=decerr @held=read:desc:2:1 h=8 w=8 cin=16 cout=32 t=2 cls=1; cout=16"
+# A middle layer without any mask entry, whose (empty) work is issued while R stalls under the
+# first-window directory prefetch, so that the next descriptor is requested while the prefetch
+# holds the descriptor client. AR is also held for the first 70 cycles of the stall, so that
+# the requests made in that time wait for AR together. Every chain must end DONE with each
+# descriptor read once.
+TB_PREFETCH_CHAIN := h=6 w=6 cin=15 cout=15 k=7 s=1 p=3 t=1 wi=4 wo=4; cout=15 k=7 s=1 p=3 wo=4 \
+  pruned=0x1; cout=15 k=7 s=1 p=3 wo=4
+TB_ARGS_top_next_desc_prefetch := +verilator+seed+140 +test=chain +seed=140 +latency=4 \
+  +read_stall=output:0:220:70 +read_once=desc +expect_done=1 +spec="$(TB_PREFETCH_CHAIN) \
+  | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN) \
+  | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN) | $(TB_PREFETCH_CHAIN)"
 # ABORT shortly after the second layer's descriptor is read
 TB_ARGS_top_abort_next := +verilator+seed+105 +test=abort +seed=105 +abort_at=desc:1 +after_cycles=30 \
   +spec="h=16 w=16 cin=16 cout=32 t=2; cout=16 k=3"

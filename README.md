@@ -134,7 +134,7 @@ the test command (see the known issues).
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 34.2% (20,624 cycles) | `make test-top`, test `perf_target` |
+| Synaptic adds on the target layer (64 to 64 channels, 32 x 32, 3 x 3, T = 4, 90% sparsity, half retained) | at least 35% of 512 per cycle | 34.2% (3,591,998 adds in 20,510 cycles) | `make test-top`, test `perf_target` |
 | Average SPU utilization with one context skewed to four times the events | above 0.6 | 0.871 | `make test-top`, test `perf_skew` |
 | Aligned events per cycle from one launch unit, unthrottled | at least 1 | 2.96 to 2.97 | `make unit-launch` |
 | Lowest line and branch coverage of an RTL unit | at least 90% of lines and of branches | 97.0% of lines (`esn_membrane_writer`), 95.0% of branches (`esn_neuron`), 56 of 56 units pass | `make test` (its `make coverage` step) |
@@ -142,12 +142,23 @@ the test command (see the known issues).
 SPU utilization is the sum of `SPU_BUSY0` to `SPU_BUSY7` divided by eight
 times `CYCLES`, with an SPU busy exactly as `SPU_BUSY` is defined in
 `doc/interface.rst`: while it waits for or reads the weight block of a pair of
-its current item, or holds a pair in its launch.
+its current item, or holds a pair in its launch. Throughput is `ADDS`
+divided by 512 times `CYCLES`, the register that counts from the cycle after
+the `START` pready cycle to the last cycle before `DONE`. Both figures come
+from one run of the two tests with the rules that `make test-top` uses
+(`make tb-result-perf_target tb-result-perf_skew`, on a `COVERAGE=0` build).
+
+Both tests run against the testbench memory with its default settings. The
+first beat of a read burst comes 250 cycles after its AR handshake
+(`+latency`), and a write response 40 cycles after the burst's last data beat
+(`+wlatency`). The memory adds no
+backpressure (`+bp` is 0), so its ready outputs stay high except when one of
+its queues is full (32 read bursts, 8 write bursts or 64 write beats).
 
 The performance tests also print where each SPU's cycles go, counted by a
-bound testbench monitor from START to done. Each cycle of each SPU falls in
-exactly one class; the fractions below are over all eight SPUs, as printed by
-`make test-top`.
+bound testbench monitor over the same cycles as `CYCLES`. Each cycle of each
+SPU falls in exactly one class. The fractions below are over all eight SPUs,
+from the same run.
 
 | Cycles of an SPU | `perf_target` | `perf_skew` |
 |---|---|---|
@@ -160,7 +171,7 @@ exactly one class; the fractions below are over all eight SPUs, as printed by
 | Waiting for the masks of the item's tile | 0.010 | 0.007 |
 | No window item ready | 0.168 | 0.122 |
 | Waiting for a context slot or a commit | 0.000 | 0.000 |
-| Job length in cycles | 20,510 | 28,287 |
+| Job length in cycles (`CYCLES`) | 20,510 | 28,287 |
 | Cycles from START to the first add | 1,222 | 1,312 |
 | Cycles from the last add to done | 2,340 | 2,306 |
 | Bundles, events and columns per bundle | 125,260, 2.75, 3.60 | 196,835, 1.91, 3.98 |
@@ -250,8 +261,13 @@ has no failing path (+202 ps). The weight fetcher's filling bits, the
 S-Buffer loader's header check, the APB write decode and the sequencer's
 clear and flush also come from flops of their own now. `esn_sensor` was last
 timed before the masks were tied, and besides the two mask nets it failed
-from the APB enable into the binner's counters (-158 ps over 5 endpoints),
-which has not been changed.
+from the APB enable into the binner's counters (-158 ps over 5 endpoints).
+That path ran from an APB `START` in its pready cycle through the binner's
+start pulse into the carry chain of `BIN_STARTS`. The counter now takes its
+step from a flop, and the binner decodes its writes from the flopped write
+word. In `make synth-esn_binner` the start pulse's worst endpoint then has
++1,147 ps (+208 ps before, both with the 30% input delay at the binner's
+port), but the top has not been timed again.
 
 The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
 its 585 failing endpoints were in the fetch unit. The row dispatcher picked
@@ -271,7 +287,7 @@ the fire stage is the worst path left.
 
 | Item | Reason |
 |---|---|
-| Target-layer throughput is 34.2% of peak against 35% | `perf_target` reaches 0.342 of the 512-add peak (20,624 cycles, `make test-top`); 35% needs at most 20,044 cycles at its 3,591,998 adds. It fails and is listed in `TB_KNOWN_FAIL`. Four rounds of changes were measured. The first two are described in the test plan (bundles that split events, early directory and weight reads and membrane runs took it from 31.9% to 34.2%; a short last tile made it slower and was not merged). The third kept a whole item's row table entries in the fetch unit's row walker: pair changes fell from 4.0% to 3.7% of SPU cycles on the target layer (from 17% to 13% at 95% and from 42% to 32% at 99% sparsity) but the layer gained only two cycles, because almost all of its pair-change cycles fall in the layer start, where each pair waits for its weight block. The fourth held weight reads while a mask request is offered, took a chained layer's cut tile ahead of its first-pass weights and let the DMA take the next write request during the current one's data: on a branch, the first add moved from 1,222 to 1,206 cycles and the drain from 2,344 to 2,273, for 0.343 (20,440 cycles, `perf_target`'s arguments on a testbench built from that branch). It has not run the full lists and is not merged. A trace of the layer bounds what the start and the drain can give: the first tile has 256 mask beats, handed to each group at one entry per cycle, so the first add cannot come much before cycle 1,140, and the drain carries 2,191 beats (the last tile's membranes and the last context's packets and directories) plus about 64 cycles of request and response latency. With the 16,945 cycles of compute that gives about 20,345 cycles, or 0.345. Reaching 35% needs a change to the compute part or to the rule that an SPU starts only with all of its tile's mask entries. |
+| Target-layer throughput is 34.2% of peak against 35% | `perf_target` reaches 0.342 of the 512-add peak (3,591,998 adds in 20,510 cycles of `CYCLES`, `make test-top`). 35% needs at most 20,044 cycles at those adds. It fails and is listed in `TB_KNOWN_FAIL`. Four rounds of changes were measured. The first two are described in the test plan (bundles that split events, early directory and weight reads and membrane runs took it from 31.9% to 34.2%; a short last tile made it slower and was not merged). The third kept a whole item's row table entries in the fetch unit's row walker: pair changes fell from 4.0% to 3.7% of SPU cycles on the target layer (from 17% to 13% at 95% and from 42% to 32% at 99% sparsity) but the layer gained only two cycles, because almost all of its pair-change cycles fall in the layer start, where each pair waits for its weight block. The fourth held weight reads while a mask request is offered, took a chained layer's cut tile ahead of its first-pass weights and let the DMA take the next write request during the current one's data: on a branch, the first add moved from 1,222 to 1,206 cycles and the drain to 2,273 cycles (2,340 on the merged design), for 0.343 (20,440 cycles, `perf_target`'s arguments on a testbench built from that branch). It has not run the full lists and is not merged. A trace of the layer bounds what the start and the drain can give: the first tile has 256 mask beats, handed to each group at one entry per cycle, so the first add cannot come much before cycle 1,140, and the drain carries 2,191 beats (the last tile's membranes and the last context's packets and directories) plus about 64 cycles of request and response latency. With the 16,945 cycles of compute that gives about 20,345 cycles, or 0.345. Reaching 35% needs a change to the compute part or to the rule that an SPU starts only with all of its tile's mask entries. |
 | Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,141 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level the row pointer case of `top_next_read_err` and both chains of `top_next_err_dropped` go through the held path. `top_next_err_dropped` fails layer 0 with a late class count write error while an error response on layer 1's row pointer table or descriptor is held, and the held error is dropped (`make test-top`). A held mask or weight error cannot meet a write error of the current layer at the top level, because those reads wait for its last write response. `unit-seq` covers both. |
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
 | Mutant equivalence is proved with Yosys's passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` tries three cheaper proofs instead: a harness in `dv/mutants/proofs/<row>.sv` that assumes the callers' contract and must prove on both the original and the mutated sources, identical netlists after constant folding, and `equiv_make`, `equiv_simple` and `equiv_status -assert` with the flops as cut points. A fault that only an unreachable state shows cannot be proved by the last of these. |
@@ -281,7 +297,7 @@ the fire stage is the worst path left.
 | Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (1,600 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_neuron` at 95.0% of branches. Two ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count`, which Verilator 5.052 does not count because they end in `return`. The test plan gives the reason for every other line and branch left. Three of them are reachable and not reached: the neuron unit's membrane saturation, for a psum or a membrane plus psum beyond the 16-bit range. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
 | What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 286 s with `JOBS=3` on a loaded machine). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
-| `esn_sensor` fails timing at 533 MHz | `make timing-esn_sensor` gave -3,759 ps at WC, TNS -245,751 ps over 334 endpoints, on the design before the RAM write masks were tied. Two of its three failing groups are the RAM mask nets that `make timing-esn_mem` (+202 ps) and `make timing-model-esn_group` (+80 ps) now pass. The third, from the APB enable through the register block's write decode into the binner's event counters (-158 ps over 5 endpoints), has not been changed. Hold at BC is for information only, since the clock is ideal until the layout. |
+| `esn_sensor` fails timing at 533 MHz | `make timing-esn_sensor` gave -3,759 ps at WC, TNS -245,751 ps over 334 endpoints, on the design before the RAM write masks were tied. Two of its three failing groups are the RAM mask nets that `make timing-esn_mem` (+202 ps) and `make timing-model-esn_group` (+80 ps) now pass. The third, from the APB enable through the register block's `START` decode into the carry chain of the binner's `BIN_STARTS` counter (-158 ps over 5 endpoints), is cut by a flop on the counter's step, but the top has not been timed again. Hold at BC is for information only, since the clock is ideal until the layout. |
 | `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable, and the group run mapped unit by unit passes (+80 ps), but the flat `make synth-esn_spu` was not repeated on the final RTL. |
 | `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. A third run at 25% with detailed placement free to move a cell across the whole core (`syn/hold_repair.tcl`) passed clock tree synthesis with 23,444 hold buffers for 1,262 endpoints, but global routing did not converge: after 84 iterations in 70 minutes, with the router turning off the clock nets' routing rules one net at a time, it still had overflow and was stopped. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
 | `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, on a machine that also ran one synthesis, `.ci/run` took 54 min 1 s: `make lint elab` 223 s, `make test` with coverage 1,600 s, `make mutants-ci` 1,363 s and `make formal` 55 s (fourteen tasks proved or covered). Everything passed except one `mutants-ci` row, m40, whose line was gone after the register block's writes moved to a flopped word. That row left the table, and the twelve rows drawn in its place were each run with `make mutants MUTANTS=...`. After that run only the mutant table and script, the prefetch and sequencer testbenches, the watchdog values, the synthesis-only RAM macro mask and the documents changed. The 42 tests whose watchdogs changed were rerun with the new values on that run's binaries and all passed, and the two unit testbenches passed `make unit-seq` and `make unit-prefetch`. The whole `.ci/run` was not repeated. |
