@@ -593,11 +593,15 @@ of each log to its status file). The longest of them are
 
 The long list ran two tests at a time, so its 726 seconds of test time took
 6.3 minutes. A second run with the watchdogs below gave the same cycles for
-every test and took 6.4 minutes. Times are the simulator's own wall-clock
-from each log. In this run ``perf_target_w8`` reached 0.342 of the 512-add
-peak, ``perf_chain`` spent 3,150 cycles between layer 0's last add and layer
-1's first add, and ``top_review_r11`` kept the SPUs busy 0.613 of its cycles
-with no SPU cycle waiting for weights.
+every test and took 6.4 minutes. A third run, on the merged design after the
+binner's APB timing change and the neuron's saturation rewrite, gave the
+same cycles again and took 6.1 minutes after a build of 4.9 minutes. Times
+are the simulator's own wall-clock from each log of the first run. In every
+run ``perf_target_w8`` reached 0.342 of the 512-add peak, ``perf_chain``
+spent 3,150 cycles between layer 0's last add and layer 1's first add, and
+``top_review_r11`` had an SPU utilization of 0.613. Its SPUs waited for a
+weight block in 0.040 of their cycles, and the accumulator queues never
+waited for weights.
 
 =========================  ========  ========  ==========
 Test                       Cycles    Watchdog  Wall-clock
@@ -758,8 +762,10 @@ the class words of an errored beat, so ``TB_SENSOR_KNOWN_FAIL`` is empty. In
 ``sensor_class_read_error`` two words of the first beat go out before the
 error on the second. ``make test-sensor-long`` passed all three tests on the
 merged design in 9.4 minutes after a build of 4.4 minutes, at a load average
-of about 10, and again in 8.8 minutes with the watchdogs below.
-``sensor_many`` takes most of the list, and the other two run beside it:
+of about 10, and again in 8.8 minutes with the watchdogs below. After the
+binner's APB timing change it passed a third time with the same cycles, in
+8.9 minutes after a build of 4.4 minutes. ``sensor_many`` takes most of the
+list, and the other two run beside it:
 
 ==================  ========  =========  ==========
 Test                Cycles    Watchdog   Wall-clock
