@@ -106,7 +106,7 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
      - S-Buffer in eight one-port banks; each SPU keeps its own mask index
        with three lookups per cycle.
      - ``perf_target``; ``perf_target_w8`` in ``test-top-long`` (8-bit
-       codewords, 0.316 of the peak against 0.319 at 4 bits). Both print,
+       codewords, 0.342 of the peak, the same as at 4 bits). Both print,
        per SPU, the share of cycles in which the decoders are starved on
        S-Buffer reads.
    * - R10
@@ -125,8 +125,8 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
        blocks, up to 12 weight reads outstanding, and each streamed block
        run over every context of its batch.
      - ``top_review_r11`` in ``test-top-long`` (C_in = 256, 3 x 3, 95%
-       sparsity, 250-cycle latency; SPU utilization 0.65 with no SPU cycle
-       waiting for a weight block);
+       sparsity, 250-cycle latency; SPU utilization 0.613, with 0.040 of SPU
+       cycles waiting for a weight block);
        ``top_streamed_batch`` in ``test-top-long`` (C_in = 512)
    * - R12
      - With T = 1 and a 50 us window the binner overwrote an input region

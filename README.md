@@ -288,7 +288,7 @@ the fire stage is the worst path left.
 | Item | Reason |
 |---|---|
 | Target-layer throughput is 34.2% of peak against 35% | `perf_target` reaches 0.342 of the 512-add peak (3,591,998 adds in 20,510 cycles of `CYCLES`, `make test-top`). 35% needs at most 20,044 cycles at those adds. It fails and is listed in `TB_KNOWN_FAIL`. Four rounds of changes were measured. The first two are described in the test plan (bundles that split events, early directory and weight reads and membrane runs took it from 31.9% to 34.2%; a short last tile made it slower and was not merged). The third kept a whole item's row table entries in the fetch unit's row walker: pair changes fell from 4.0% to 3.7% of SPU cycles on the target layer (from 17% to 13% at 95% and from 42% to 32% at 99% sparsity) but the layer gained only two cycles, because almost all of its pair-change cycles fall in the layer start, where each pair waits for its weight block. The fourth held weight reads while a mask request is offered, took a chained layer's cut tile ahead of its first-pass weights and let the DMA take the next write request during the current one's data: on a branch, the first add moved from 1,222 to 1,206 cycles and the drain to 2,273 cycles (2,340 on the merged design), for 0.343 (20,440 cycles, `perf_target`'s arguments on a testbench built from that branch). It has not run the full lists and is not merged. A trace of the layer bounds what the start and the drain can give: the first tile has 256 mask beats, handed to each group at one entry per cycle, so the first add cannot come much before cycle 1,140, and the drain carries 2,191 beats (the last tile's membranes and the last context's packets and directories) plus about 64 cycles of request and response latency. With the 16,945 cycles of compute that gives about 20,345 cycles, or 0.345. Reaching 35% needs a change to the compute part or to the rule that an SPU starts only with all of its tile's mask entries. |
-| Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,141 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level the row pointer case of `top_next_read_err` and both chains of `top_next_err_dropped` go through the held path. `top_next_err_dropped` fails layer 0 with a late class count write error while an error response on layer 1's row pointer table or descriptor is held, and the held error is dropped (`make test-top`). A held mask or weight error cannot meet a write error of the current layer at the top level, because those reads wait for its last write response. `unit-seq` covers both. |
+| Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,150 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level the row pointer case of `top_next_read_err` and both chains of `top_next_err_dropped` go through the held path. `top_next_err_dropped` fails layer 0 with a late class count write error while an error response on layer 1's row pointer table or descriptor is held, and the held error is dropped (`make test-top`). A held mask or weight error cannot meet a write error of the current layer at the top level, because those reads wait for its last write response. `unit-seq` covers both. |
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
 | Mutant equivalence is proved with Yosys's passes, not with `eqy` | `eqy` took 15 to 27 minutes per row because it proves every partition of the module through `sby`. `make mutants` tries three cheaper proofs instead: a harness in `dv/mutants/proofs/<row>.sv` that assumes the callers' contract and must prove on both the original and the mutated sources, identical netlists after constant folding, and `equiv_make`, `equiv_simple` and `equiv_status -assert` with the flops as cut points. A fault that only an unreachable state shows cannot be proved by the last of these. |
 | Top-level mutant rows are outside CI | m89 to m92 and m107 are killed and m93, m94 and m108 are proved equivalent, but only by hand runs of `make mutants MUTANTS=<row> JOBS=1 ROW_JOBS=2` (750 s to 1,040 s and about 2 GB a row, 2,428 s for the m108 proof, which compares the two netlists after a canonical renaming of Yosys's internal names). `make mutants-ci` does not run them, so a later change to a top or to the two smoke tests is not checked against them until they are run again. |
