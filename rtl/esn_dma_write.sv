@@ -373,7 +373,8 @@ module esn_dma_write
 
   assign m_axi_wdata_o = out_head.data;
   assign m_axi_wstrb_o = out_head.strb;
-  assign m_axi_wlast_o = w_last_s0;
+  // The burst length queue's entries have no reset, so WLAST is gated to stay known without WVALID
+  assign m_axi_wlast_o = m_axi_wvalid_o && w_last_s0;
 
   // B responses
   assign b_beat_s0 = m_axi_bvalid_i && b_ready_q;
