@@ -258,5 +258,73 @@ pnr-%:
 	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/corners.tcl) RUN_LOG_NAME_STEM=corners
 	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr asap7 $* base
 
+# Reset check of a synthesized netlist in Icarus, outside the test command. The whole tops are
+# the top netlist of make timing-<top> with its group black boxes filled from the group's netlist,
+# and a missing or outdated netlist runs that target. Any other block takes the netlist of
+# make synth-<block>. Every flop and RAM starts unknown, dv/gls/<top>.tsv lists the control
+# outputs that must be known in every cycle after reset, and the compile and the run each have
+# GLS_TIMEOUT and an address space of GLS_MEMORY bytes.
+GLS_TOP ?= esn_mem
+GLS_CYCLES ?= 400
+GLS_TIMEOUT ?= 3h
+GLS_MEMORY ?= 14000000000
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_BUILD = $(abspath $(BUILD))/gls
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_WHOLE_TOPS = esn_mem esn_sensor
+gls_netlist = $(if $(filter $(GLS_WHOLE_TOPS),$(1)),$(GLS_BUILD)/$(1)/netlist.v,$(SYN_RESULTS)/$(1)/base/1_2_yosys.v)
+GLS_RUN = /usr/bin/time -v prlimit --as=$(GLS_MEMORY) timeout $(GLS_TIMEOUT)
+GLS_STAMP = perl -MTime::HiRes=time -pe 'BEGIN { $$start = time } $$_ = sprintf("%9.1f %s", time - $$start, $$_)'
+GLS_FIGURES = awk '/Elapsed \(wall/ { wall = $$NF } /Maximum resident/ { peak = $$NF / 1048576 } \
+  END { printf "%s, peak %.2f GB", wall, peak }'
+
+.PHONY: gls
+
+gls: $(addprefix gls-,$(GLS_TOP))
+
+$(SYN_RESULTS)/esn_mem/model/1_2_yosys.v: $(call top_files,esn_mem) $(wildcard syn/*)
+	$(MAKE) --no-print-directory timing-esn_mem
+
+$(SYN_RESULTS)/esn_sensor/model/1_2_yosys.v: $(call top_files,esn_sensor) $(wildcard syn/*)
+	$(MAKE) --no-print-directory timing-esn_sensor
+
+$(SYN_RESULTS)/%/base/1_2_yosys.v:
+	@echo "$@ is missing, make synth-$* writes it"; exit 1
+
+$(GLS_BUILD)/%/netlist.v: $(SYN_RESULTS)/%/model/1_2_yosys.v $(SYN_GROUP_MODEL)
+	@mkdir -p $(@D)
+	$(PYTHON) syn/assemble.py --top $* --unit esn_group --netlist $< --source $(SYN_GROUP)/1_2_yosys.v \
+	  --output $@ --stat $(@D)/netlist_stat.txt
+
+gls-%:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	@test -f dv/gls/$*.tsv || { echo "$@: control list dv/gls/$*.tsv not found"; exit 1; }
+	$(MAKE) --no-print-directory $(call gls_netlist,$*)
+	@mkdir -p $(GLS_BUILD)/$*
+	$(PYTHON) dv/gls/gls_tb.py --netlist $(call gls_netlist,$*) --top $* --controls dv/gls/$*.tsv \
+	  --cycles $(GLS_CYCLES) --output $(GLS_BUILD)/$*/tb_gls_$*.v
+	@echo "$@: compiling $(call gls_netlist,$*)"
+	@$(GLS_RUN) $(IVERILOG) -g2005 -o $(GLS_BUILD)/$*/tb_gls_$*.vvp -s tb_gls_$* \
+	  $(GLS_BUILD)/$*/tb_gls_$*.v $(call gls_netlist,$*) dv/gls/asap7_rams.v \
+	  $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v > $(GLS_BUILD)/$*/compile.log 2>&1 \
+	  || { status=$$?; grep -v ': sorry: ifnone' $(GLS_BUILD)/$*/compile.log | tail -30; \
+	       echo "FAIL gls_$*: compile ended with status $$status, 124 for the time limit" \
+	         "(log in $(GLS_BUILD)/$*/compile.log)"; exit 1; }
+	@echo "$@: compile $$($(GLS_FIGURES) $(GLS_BUILD)/$*/compile.log)"
+	@set -o pipefail; $(GLS_RUN) $(VVP) -n $(GLS_BUILD)/$*/tb_gls_$*.vvp 2> $(GLS_BUILD)/$*/run.time \
+	  | $(GLS_STAMP) > $(GLS_BUILD)/$*/run.log \
+	  || { status=$$?; tail -n 30 $(GLS_BUILD)/$*/run.time $(GLS_BUILD)/$*/run.log; \
+	       echo "FAIL gls_$*: simulation ended with status $$status, 124 for the time limit" \
+	         "(log in $(GLS_BUILD)/$*/run.log)"; exit 1; }
+	@echo "$@: run $$($(GLS_FIGURES) $(GLS_BUILD)/$*/run.time), $$(awk '/reset released/ { start = $$1 } \
+	  / after reset$$/ { now = $$1; cycles = $$3 } END { if (now > start) \
+	  printf "%d cycles after reset in %.1f s, %.2f cycles/s", cycles, now - start, cycles / (now - start) }' \
+	  $(GLS_BUILD)/$*/run.log)"
+	@grep -E '^ *[0-9.]+ (ERROR|NOTE)' $(GLS_BUILD)/$*/run.log | head -40 || true
+	@grep -E '^ *[0-9.]+ (PASS|FAIL) gls_$*:' $(GLS_BUILD)/$*/run.log | sed -e 's/^ *[0-9.]* //' \
+	  || { echo "FAIL gls_$*: no result line (log in $(GLS_BUILD)/$*/run.log)"; exit 1; }
+	@grep -qE '^ *[0-9.]+ PASS gls_$*:' $(GLS_BUILD)/$*/run.log
+
 clean:
 	rm -rf $(BUILD)
