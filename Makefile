@@ -279,7 +279,7 @@ GLS_STAMP = perl -MTime::HiRes=time -pe 'BEGIN { $$start = time } $$_ = sprintf(
 GLS_FIGURES = awk '/Elapsed \(wall/ { wall = $$NF } /Maximum resident/ { peak = $$NF / 1048576 } \
   END { printf "%s, peak %.2f GB", wall, peak }'
 
-.PHONY: gls
+.PHONY: gls gls-tb
 
 gls: $(addprefix gls-,$(GLS_TOP))
 
@@ -297,34 +297,73 @@ $(GLS_BUILD)/%/netlist.v: $(SYN_RESULTS)/%/model/1_2_yosys.v $(SYN_GROUP_MODEL)
 	$(PYTHON) syn/assemble.py --top $* --unit esn_group --netlist $< --source $(SYN_GROUP)/1_2_yosys.v \
 	  --output $@ --stat $(@D)/netlist_stat.txt
 
-gls-%:
+# The check itself: 1 the name of the check, 2 the top, 3 the netlist, 4 more testbench options
+define gls_check
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
-	@test -f dv/gls/$*.tsv || { echo "$@: control list dv/gls/$*.tsv not found"; exit 1; }
+	@test -f dv/gls/$(2).tsv || { echo "$(1): control list dv/gls/$(2).tsv not found"; exit 1; }
+	@mkdir -p $(GLS_BUILD)/$(1)
+	$(PYTHON) dv/gls/gls_tb.py --netlist $(3) --top $(2) --controls dv/gls/$(2).tsv \
+	  --cycles $(GLS_CYCLES) --label $(1) $(4) --output $(GLS_BUILD)/$(1)/tb_$(1).v
+	@echo "$(1): compiling $(3)"
+	@$(GLS_RUN) $(IVERILOG) -g2005 -o $(GLS_BUILD)/$(1)/tb_$(1).vvp -s tb_$(1) \
+	  $(GLS_BUILD)/$(1)/tb_$(1).v $(3) dv/gls/asap7_rams.v \
+	  $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v > $(GLS_BUILD)/$(1)/compile.log 2>&1 \
+	  || { status=$$?; grep -v ': sorry: ifnone' $(GLS_BUILD)/$(1)/compile.log | tail -n 30; \
+	       echo "FAIL $(1): compile ended with status $$status, 124 for the time limit" \
+	         "(log in $(GLS_BUILD)/$(1)/compile.log)"; exit 1; }
+	@echo "$(1): compile $$($(GLS_FIGURES) $(GLS_BUILD)/$(1)/compile.log)"
+	@set -o pipefail; $(GLS_RUN) $(VVP) -n $(GLS_BUILD)/$(1)/tb_$(1).vvp 2> $(GLS_BUILD)/$(1)/run.time \
+	  | $(GLS_STAMP) > $(GLS_BUILD)/$(1)/run.log \
+	  || { status=$$?; tail -n 30 $(GLS_BUILD)/$(1)/run.time $(GLS_BUILD)/$(1)/run.log; \
+	       echo "FAIL $(1): simulation ended with status $$status, 124 for the time limit" \
+	         "(log in $(GLS_BUILD)/$(1)/run.log)"; exit 1; }
+	@echo "$(1): run $$($(GLS_FIGURES) $(GLS_BUILD)/$(1)/run.time), $$(awk \
+	  '/reset released/ { start = $$1 } / after reset$$/ { now = $$1; cycles = $$3 } \
+	  END { if (now > start) printf "%d cycles after reset in %.1f s, %.2f cycles/s", \
+	  cycles, now - start, cycles / (now - start) }' $(GLS_BUILD)/$(1)/run.log)"
+	@grep -E '^ *[0-9.]+ (ERROR|NOTE)' $(GLS_BUILD)/$(1)/run.log | head -n 40 || true
+	@grep -E '^ *[0-9.]+ (PASS|FAIL) $(1):' $(GLS_BUILD)/$(1)/run.log | sed -e 's/^ *[0-9.]* //' \
+	  || { echo "FAIL $(1): no result line (log in $(GLS_BUILD)/$(1)/run.log)"; exit 1; }
+	@grep -qE '^ *[0-9.]+ PASS $(1):' $(GLS_BUILD)/$(1)/run.log
+endef
+
+gls-%:
 	$(MAKE) --no-print-directory $(call gls_netlist,$*)
-	@mkdir -p $(GLS_BUILD)/$*
-	$(PYTHON) dv/gls/gls_tb.py --netlist $(call gls_netlist,$*) --top $* --controls dv/gls/$*.tsv \
-	  --cycles $(GLS_CYCLES) --output $(GLS_BUILD)/$*/tb_gls_$*.v
-	@echo "$@: compiling $(call gls_netlist,$*)"
-	@$(GLS_RUN) $(IVERILOG) -g2005 -o $(GLS_BUILD)/$*/tb_gls_$*.vvp -s tb_gls_$* \
-	  $(GLS_BUILD)/$*/tb_gls_$*.v $(call gls_netlist,$*) dv/gls/asap7_rams.v \
-	  $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v > $(GLS_BUILD)/$*/compile.log 2>&1 \
-	  || { status=$$?; grep -v ': sorry: ifnone' $(GLS_BUILD)/$*/compile.log | tail -30; \
-	       echo "FAIL gls_$*: compile ended with status $$status, 124 for the time limit" \
-	         "(log in $(GLS_BUILD)/$*/compile.log)"; exit 1; }
-	@echo "$@: compile $$($(GLS_FIGURES) $(GLS_BUILD)/$*/compile.log)"
-	@set -o pipefail; $(GLS_RUN) $(VVP) -n $(GLS_BUILD)/$*/tb_gls_$*.vvp 2> $(GLS_BUILD)/$*/run.time \
-	  | $(GLS_STAMP) > $(GLS_BUILD)/$*/run.log \
-	  || { status=$$?; tail -n 30 $(GLS_BUILD)/$*/run.time $(GLS_BUILD)/$*/run.log; \
-	       echo "FAIL gls_$*: simulation ended with status $$status, 124 for the time limit" \
-	         "(log in $(GLS_BUILD)/$*/run.log)"; exit 1; }
-	@echo "$@: run $$($(GLS_FIGURES) $(GLS_BUILD)/$*/run.time), $$(awk '/reset released/ { start = $$1 } \
-	  / after reset$$/ { now = $$1; cycles = $$3 } END { if (now > start) \
-	  printf "%d cycles after reset in %.1f s, %.2f cycles/s", cycles, now - start, cycles / (now - start) }' \
-	  $(GLS_BUILD)/$*/run.log)"
-	@grep -E '^ *[0-9.]+ (ERROR|NOTE)' $(GLS_BUILD)/$*/run.log | head -40 || true
-	@grep -E '^ *[0-9.]+ (PASS|FAIL) gls_$*:' $(GLS_BUILD)/$*/run.log | sed -e 's/^ *[0-9.]* //' \
-	  || { echo "FAIL gls_$*: no result line (log in $(GLS_BUILD)/$*/run.log)"; exit 1; }
-	@grep -qE '^ *[0-9.]+ PASS gls_$*:' $(GLS_BUILD)/$*/run.log
+	$(call gls_check,gls_$*,$*,$(call gls_netlist,$*))
+
+# The core of a whole top with the groups as black boxes whose outputs are tied low. It checks the
+# core's units and the reset synchronizer, not the top, and it notes the group inputs that the core
+# leaves unknown.
+gls-core-%: $(SYN_RESULTS)/%/model/1_2_yosys.v $(SYN_GROUP_MODEL)
+	$(PYTHON) -c 'import sys; sys.path.insert(0, "syn"); import assemble, pathlib; \
+	  pathlib.Path(sys.argv[2]).write_text(assemble.drop_parameters(pathlib.Path(sys.argv[1]).read_text(), ["esn_group"]))' \
+	  $< $(GLS_BUILD)/$*/core.v || { mkdir -p $(GLS_BUILD)/$* && false; }
+	$(call gls_check,gls_core_$*,$*,$(GLS_BUILD)/$*/core.v,--stub esn_group --stub-netlist $(SYN_GROUP)/1_2_yosys.v)
+
+# One top-level test on the esn_mem netlist in Verilator, with the testbench of dv/tb but without
+# the checker binds, the cover binds and the performance monitors, which reach into the RTL
+# hierarchy. Their package is kept, because the testbench prints its counts. Module inlining
+# stays on, because the cells would otherwise remain 3.4 M separate modules.
+GLS_TEST ?= top_smoke
+GLS_TB_BUILD = $(GLS_BUILD)/tb
+GLS_TB_VFLAGS = $(filter-out -fno-inline $(COVERAGE_FLAGS),$(TB_VFLAGS))
+
+gls-tb: $(GLS_BUILD)/esn_mem/netlist.v $(TB_MODEL_LIB)
+	$(if $(TB_ARGS_$(GLS_TEST)),,$(error gls-tb: no test named $(GLS_TEST)))
+	@mkdir -p $(GLS_TB_BUILD)
+	sed -n '/^package esn_perf_pkg;/,/^endpackage/p' dv/tb/esn_perf_mon.sv > $(GLS_TB_BUILD)/esn_perf_pkg.sv
+	@echo "gls-tb: building tb_esn_mem on $<"
+	@$(GLS_RUN) $(VERILATOR) $(GLS_TB_VFLAGS) -Mdir $(GLS_TB_BUILD) -o tb_esn_mem --top-module tb_esn_mem \
+	  rtl/esn_pkg.sv $(GLS_TB_BUILD)/esn_perf_pkg.sv $(filter-out $(TB_DIR)/esn_perf_mon.sv,$(TB_SRCS)) \
+	  $< dv/gls/asap7_rams.v $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v \
+	  $(abspath $(TB_MODEL_LIB)) > $(GLS_TB_BUILD)/build.log 2>&1 \
+	  || { status=$$?; tail -n 40 $(GLS_TB_BUILD)/build.log; \
+	       echo "FAIL gls-tb: build ended with status $$status, 124 for the time limit"; exit 1; }
+	@echo "gls-tb: build $$($(GLS_FIGURES) $(GLS_TB_BUILD)/build.log)"
+	@$(GLS_RUN) $(GLS_TB_BUILD)/tb_esn_mem $(or $(TB_RUNFLAGS_PLAIN),$(TB_RUNFLAGS)) $(TB_ARGS_$(GLS_TEST)) \
+	  +name=$(GLS_TEST) > $(GLS_TB_BUILD)/$(GLS_TEST).log 2>&1; \
+	  status=$$?; grep -vE '^\s' $(GLS_TB_BUILD)/$(GLS_TEST).log | tail -n 20; \
+	  echo "gls-tb: run $$($(GLS_FIGURES) $(GLS_TB_BUILD)/$(GLS_TEST).log)"; exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -784,6 +784,84 @@ Deep chain on the binner      ``sensor_deep`` (three layers, 5 x 5    ``make tes
                               stride-2 first layer, T = 4)
 ============================  ======================================  ==========================
 
+Netlist check
+-------------
+
+``make gls-<top>`` runs a synthesized netlist in Icarus Verilog 13 from
+unknown state and checks that it leaves reset with its control outputs
+known. The netlist is simulated with the ASAP7 cell models (the RVT files
+and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and with
+our models of the RAM macros in ``dv/gls/asap7_rams.v``, because the PDK
+gives none. ``dv/gls/gls_tb.py`` writes the testbench from the ports of the
+netlist's top module. Every input other than the clock and ``rst_ni`` is
+held at 0, which is idle for every port of both tops. Nothing is
+initialized, so every flop and RAM word starts at X. ``rst_ni`` is high for
+two cycles, is asserted between clock edges, and is released between
+edges five cycles later. ``GLS_CYCLES`` cycles (400) then follow, which covers the
+two synchronizer edges, the 64-cycle partial-sum sweep and the 128-cycle
+bitmap sweep of ``doc/interface.rst`` with room to spare.
+
+The outputs to check are listed in ``dv/gls/<top>.tsv``, each with its
+level during reset or ``-`` where the interface gives none. They are
+sampled in the middle of every cycle:
+
+* during reset, from the first clock edge after ``rst_ni`` falls, every
+  output with a level must be at it (the reset table of the interface:
+  the AXI valids and readies, ``pready``, ``irq_o``, and for
+  ``esn_sensor`` ``s_axis_aer_tready`` and ``m_axis_cls_tvalid``),
+* after the release, every listed output must be 0 or 1 in every cycle.
+  For the tops these are the AXI valids, readies and ``wlast``,
+  ``pready``, ``pslverr``, ``irq_o`` and the sensor's stream valid, ready
+  and ``tlast``.
+
+Unknown bits on the other outputs (data and addresses) are printed as
+notes at the end and do not fail the check. The check fails on a missing
+netlist, a compile error, a run that ends without its ``PASS`` line, or
+the time limit (``GLS_TIMEOUT``, with an address space of ``GLS_MEMORY``
+bytes for the compile and the run).
+
+The macro models follow what the synthesis bodies of ``esn_ram_1p`` and
+``esn_ram_1r1w`` assume of the macros:
+
+=======================  =====================================================
+Macro                    Model
+=======================  =====================================================
+``fakeram7_128x64``      One port. A read returns the word in the next cycle.
+                         A write leaves the read data unknown, because the
+                         wrapper takes read data only in the cycle after a
+                         read, and an idle cycle holds it.
+``fakeregfile_32x46``,   One read and one write port with a bit mask. A read
+``fakeregfile_64x64``,   returns the word before a write to the same row in
+``fakeregfile_128x64``   the same cycle, as the wrapper's behavioural body
+                         does, and an idle read port holds its data, which
+                         the wrapper needs for slices that are not read.
+=======================  =====================================================
+
+An unknown enable or address corrupts every word that the access could
+have reached, and a read with an unknown enable or address returns X.
+
+A unit's outputs that only a valid qualifies are payload and are not in
+its list, for example the row flags at the head of ``esn_commit``'s output
+FIFO, which stay unknown until the first row is written.
+
+Results
+~~~~~~~
+
+The netlists are those of the synthesis runs named below, with their RAM
+macros. Compile and run times are wall-clock, on a machine shared with
+other jobs, and the peaks are resident memory.
+
+==============  =========  ======  ==================  ===============================  ==========================
+Netlist         Cells      Result  Compile             Run (400 cycles after reset)     Netlist from
+==============  =========  ======  ==================  ===============================  ==========================
+``esn_commit``  25,124     passed  2 s, 0.25 GB        2 s, 0.09 GB                     ``make synth-esn_commit``
+``esn_group``   805,800    passed  86 s, 7.41 GB       115 s, 2.87 GB, 5.8 cycles/s     ``make timing-esn_mem``
+==============  =========  ======  ==================  ===============================  ==========================
+
+In the group, ``spu_regs_adds_o`` is unknown after reset, and the
+transfer outputs to the DMA carry unknown payload while their valids are
+low.
+
 Invariants
 ----------
 

@@ -54,11 +54,32 @@ def control_list(path):
     return controls
 
 
-def testbench(top, ports, controls, reset_cycles, cycles):
+def stub(unit, ports, bench):
+    """A black box filled with outputs tied low, which notes the inputs left unknown after reset."""
+    lines = ["", f"module {unit} ("]
+    lines.append(",\n".join(f"    {name}" for name in ports))
+    lines.append(");")
+    for name, (direction, width) in ports.items():
+        lines.append(f"  {direction} [{width - 1}:0] {name};")
+    for name, (direction, width) in ports.items():
+        if direction == "output":
+            lines.append(f"  assign {name} = {width}'d0;")
+    lines += ["", f"  always @({bench}.done) begin"]
+    for name, (direction, _) in ports.items():
+        if direction == "input":
+            lines += [
+                f"    if (^{name} === 1'bx)",
+                f"      $display(\"NOTE %m input {name} has unknown bits after reset\");",
+            ]
+    lines += ["  end", "endmodule"]
+    return "\n".join(lines) + "\n"
+
+
+def testbench(label, top, ports, controls, reset_cycles, cycles):
     lines = [
         "`timescale 1ns / 1ps",
         "",
-        f"module tb_gls_{top};",
+        f"module tb_{label};",
         "  reg clk;",
         "  reg rst_n;",
         "  integer cycle;",
@@ -66,6 +87,7 @@ def testbench(top, ports, controls, reset_cycles, cycles):
         "  integer reset_errors;",
         "  reg in_reset;",
         "  reg released;",
+        "  event done;",
         "",
     ]
     inputs = [name for name, (direction, _) in ports.items() if direction == "input"]
@@ -154,12 +176,14 @@ def testbench(top, ports, controls, reset_cycles, cycles):
         "    end",
         "    @(negedge clk);",
         "    report_data;",
+        "    -> done;",
+        "    #0.1;",
         "",
         "    if (errors == 0 && reset_errors == 0)",
-        f"      $display(\"PASS gls_{top}: {len(controls)} control outputs known in each of %0d cycles after reset"
+        f"      $display(\"PASS {label}: {len(controls)} control outputs known in each of %0d cycles after reset"
         " and at their reset levels during it\", cycle);",
         "    else",
-        f"      $display(\"FAIL gls_{top}: %0d unknown control samples after reset, %0d wrong levels in reset\","
+        f"      $display(\"FAIL {label}: %0d unknown control samples after reset, %0d wrong levels in reset\","
         " errors, reset_errors);",
         "    $fflush;",
         "    $finish;",
@@ -177,6 +201,9 @@ def main():
     parser.add_argument("--controls", type=Path, required=True, help="control outputs, one a line")
     parser.add_argument("--reset-cycles", type=int, default=4)
     parser.add_argument("--cycles", type=int, required=True, help="cycles simulated after reset")
+    parser.add_argument("--label", help="name of the check in its result line, gls_<top> by default")
+    parser.add_argument("--stub", help="black-box unit of the netlist to fill with tied-off outputs")
+    parser.add_argument("--stub-netlist", type=Path, help="netlist that gives the stub's ports")
     parser.add_argument("--output", type=Path, required=True)
     args = parser.parse_args()
 
@@ -191,11 +218,18 @@ def main():
                 raise SetupError(f"{name} of {args.controls} is no output of {args.top}")
         if args.cycles < 1:
             raise SetupError("no cycle to simulate after reset")
+        if (args.stub is None) != (args.stub_netlist is None):
+            raise SetupError("--stub and --stub-netlist go together")
+        stub_ports = top_ports(args.stub_netlist, args.stub) if args.stub else None
     except (SetupError, OSError) as error:
         print(f"gls_tb {args.top}: {error}", file=sys.stderr)
         return 1
 
-    args.output.write_text(testbench(args.top, ports, controls, args.reset_cycles, args.cycles))
+    label = args.label or f"gls_{args.top}"
+    text = testbench(label, args.top, ports, controls, args.reset_cycles, args.cycles)
+    if stub_ports:
+        text += stub(args.stub, stub_ports, f"tb_{label}")
+    args.output.write_text(text)
     return 0
 
 

@@ -130,6 +130,22 @@ of which must end proved or reach their covers. `make pnr-<block>` lays out
 one block through the OpenROAD flow and prints its figures. It is not part of
 the test command (see the known issues).
 
+`make gls-<top>` is the netlist check of the release. It runs a synthesized
+netlist in Icarus Verilog with the ASAP7 cell models and our RAM macro
+models (`dv/gls/asap7_rams.v`), from X in every flop and RAM and with every
+input idle, through five cycles of reset and 400 cycles after its release.
+It fails if an output listed in `dv/gls/<top>.tsv` (the AXI and APB
+handshakes, `wlast`, `pslverr`, `irq_o` and the sensor's streams) is
+unknown in a cycle after the release or off its reset level during reset.
+The netlist of a whole top is assembled from the group netlist and the top
+netlist of `make timing-<top>`, which runs first when they are missing or
+older than the sources. Any other block takes the netlist of
+`make synth-<block>`. `make gls-tb` runs `top_smoke` on the `esn_mem`
+netlist in Verilator with the testbench of `dv/tb`, without its binds and
+monitors. Neither target is part of the test command. `make gls-esn_group` passes on
+the 805,800 cells of the group netlist, and the whole tops have not passed
+the check (see the known issues).
+
 ## Measured results
 
 | Figure | Requirement | Measured | Measured by |
@@ -289,3 +305,4 @@ the fire stage is the worst path left.
 | Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.035 of the peak (20,417 cycles) and at 95% 0.174 (20,482 cycles), from `make test-sparsity` on the row walker change before the timing changes were merged. Pair changes take 32% of SPU cycles at 99% and the S-Buffer read port bounds them (about 21 read cycles per pair). SPU utilization fell from 0.697 to 0.637 at 95% and from 0.587 to 0.488 at 99%, because the same work now takes fewer busy cycles and the SPUs wait for window items instead. |
 | The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
 | Writes of the binner's settings take effect at the next scan only | Each scan takes its own copy of `BIN_SHAPE`, the set bases and `BIN_T_STRIDE` when it starts, so that a write after a disable cannot move a scan still under way past its region. Software has no status bit that shows when that scan has ended. |
+| The netlist test of the release has not passed on a whole top | The requirements ask that the synthesized netlist pass one top-level test and, started from X in Icarus, leave reset with every control output known. Icarus took 86 s and 7.41 GB to compile the 805,800 cells of `esn_group` (`make gls-esn_group`, which passes in 115 s at 5.8 cycles per second), so the 3,444,765 cells of `esn_mem` need about 32 GB, above the 14 GB cap of `GLS_MEMORY` and the 24 GB of the machine. `make gls-esn_mem`, `make gls-esn_sensor` and `make gls-tb` have not run. The group's check does not cover the core's units, the reset synchronizer or the top's outputs. |
