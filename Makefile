@@ -318,7 +318,7 @@ define gls_check
 	       echo "FAIL $(1): simulation ended with status $$status, 124 for the time limit" \
 	         "(log in $(GLS_BUILD)/$(1)/run.log)"; exit 1; }
 	@echo "$(1): run $$($(GLS_FIGURES) $(GLS_BUILD)/$(1)/run.time), $$(awk \
-	  '/reset released/ { start = $$1 } / after reset$$/ { now = $$1; cycles = $$3 } \
+	  '/reset released/ { start = $$1 } $$2 == "cycle" { now = $$1; cycles = $$3 } \
 	  END { if (now > start) printf "%d cycles after reset in %.1f s, %.2f cycles/s", \
 	  cycles, now - start, cycles / (now - start) }' $(GLS_BUILD)/$(1)/run.log)"
 	@grep -E '^ *[0-9.]+ (ERROR|NOTE)' $(GLS_BUILD)/$(1)/run.log | head -n 40 || true

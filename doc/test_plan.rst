@@ -847,16 +847,42 @@ FIFO, which stay unknown until the first row is written.
 Results
 ~~~~~~~
 
-The netlists are those of the synthesis runs named below, with their RAM
-macros. Compile and run times are wall-clock, on a machine shared with
-other jobs, and the peaks are resident memory.
+Compile and run times are wall-clock, on a machine shared with other
+jobs, and the peaks are resident memory.
 
-==============  =========  ======  ==================  ===============================  ==========================
-Netlist         Cells      Result  Compile             Run (400 cycles after reset)     Netlist from
-==============  =========  ======  ==================  ===============================  ==========================
-``esn_commit``  25,124     passed  2 s, 0.25 GB        2 s, 0.09 GB                     ``make synth-esn_commit``
-``esn_group``   805,800    passed  86 s, 7.41 GB       115 s, 2.87 GB, 5.8 cycles/s     ``make timing-esn_mem``
-==============  =========  ======  ==================  ===============================  ==========================
+===================  =========  ======  ===============  =============================  =============================
+Netlist              Cells      Result  Compile          Run (400 cycles after reset)   Target
+===================  =========  ======  ===============  =============================  =============================
+``esn_commit``       25,124     passed  2 s, 0.25 GB     2 s, 0.09 GB                   ``make gls-esn_commit``
+``esn_group``        805,800    passed  86 s, 7.41 GB    115 s, 2.87 GB, 5.8 cycles/s   ``make gls-esn_group``
+``esn_mem`` core     220,898    failed  16 s, 2.24 GB    37 s, 0.80 GB, 16 cycles/s     ``make gls-core-esn_mem``
+``esn_mem``          3,444,094  not     ran out of       not run                        ``make gls-esn_mem``
+                                run     memory after
+                                        40 s
+===================  =========  ======  ===============  =============================  =============================
+
+The ``esn_commit`` netlist is that of ``make synth-esn_commit``, and the
+others come from ``make timing-esn_mem``. The whole ``esn_mem`` (1,388
+macros) does not compile within the 14 GB cap: Icarus stopped on a failed
+allocation at 13.7 GB resident. The group alone took 7.41 GB, so the whole
+top needs about 32 GB. ``make gls-core-esn_mem`` runs the top netlist with
+the four groups as black boxes whose outputs are tied low, so it covers the
+reset synchronizer and the core's units but not the groups or how the two
+meet. ``esn_sensor`` was not run, because no timing netlist of it was
+built.
+
+The core check fails on ``m_axi_wlast_o``, which is unknown in all 401
+samples after reset while ``m_axi_wvalid_o`` is low. The DMA's write side
+drives it with a compare of its W beat counter (``w_beat_q``, reset) and
+the head of its burst-length FIFO (``u_core.u_dma.u_write.u_w_bursts``,
+whose ``entries_q`` flops have no reset). The head stays unknown until the
+first write burst is committed, and the same logic is in ``esn_sensor``.
+Every other control output of the top is known in every cycle. The core
+leaves these group inputs unknown after reset: ``mbuf_group_entry_i``,
+``mbuf_group_tile_slot_i``, ``sbuf_spu_item_i``, ``sbuf_spu_read_data_i``
+and ``wfetch_spu_write_i``. They are payload, but the group check held
+them at 0, which is one more reason why the two checks do not add up to
+the whole top.
 
 In the group, ``spu_regs_adds_o`` is unknown after reset, and the
 transfer outputs to the DMA carry unknown payload while their valids are
