@@ -261,8 +261,9 @@ pnr-%:
 # Reset check of a synthesized netlist in Icarus, outside the test command. The whole tops are
 # the top netlist of make timing-<top> with its group black boxes filled from the group's netlist,
 # and a missing or outdated netlist runs that target. Any other block takes the netlist of
-# make synth-<block>. Every flop and RAM starts unknown, dv/gls/<top>.tsv lists the control
-# outputs that must be known in every cycle after reset, and the compile and the run each have
+# make synth-<block>. Every flop and RAM starts unknown. dv/gls/<top>.tsv lists the control
+# outputs that must be known in every cycle after reset and the payload ports that may stay
+# unknown, and every other output must be known at the end. The compile and the run each have
 # GLS_TIMEOUT and an address space of GLS_MEMORY bytes.
 GLS_TOP ?= esn_mem
 GLS_CYCLES ?= 400
@@ -331,14 +332,17 @@ gls-%:
 	$(MAKE) --no-print-directory $(call gls_netlist,$*)
 	$(call gls_check,gls_$*,$*,$(call gls_netlist,$*))
 
-# The core of a whole top with the groups as black boxes whose outputs are tied low. It checks the
-# core's units and the reset synchronizer, not the top, and it notes the group inputs that the core
-# leaves unknown.
+# The core of a whole top with the groups as black boxes whose control outputs are tied low and
+# whose other outputs are unknown. It checks the core's units and the reset synchronizer, not the
+# top, and it notes the group inputs that the core leaves unknown.
+GLS_STUB = --stub esn_group --stub-netlist $(SYN_GROUP)/1_2_yosys.v --stub-controls dv/gls/esn_group.tsv
+
 gls-core-%: $(SYN_RESULTS)/%/model/1_2_yosys.v $(SYN_GROUP_MODEL)
+	@mkdir -p $(GLS_BUILD)/$*
 	$(PYTHON) -c 'import sys; sys.path.insert(0, "syn"); import assemble, pathlib; \
 	  pathlib.Path(sys.argv[2]).write_text(assemble.drop_parameters(pathlib.Path(sys.argv[1]).read_text(), ["esn_group"]))' \
-	  $< $(GLS_BUILD)/$*/core.v || { mkdir -p $(GLS_BUILD)/$* && false; }
-	$(call gls_check,gls_core_$*,$*,$(GLS_BUILD)/$*/core.v,--stub esn_group --stub-netlist $(SYN_GROUP)/1_2_yosys.v)
+	  $< $(GLS_BUILD)/$*/core.v
+	$(call gls_check,gls_core_$*,$*,$(GLS_BUILD)/$*/core.v,$(GLS_STUB))
 
 # One top-level test on the esn_mem netlist in Verilator, with the testbench of dv/tb but without
 # the checker binds, the cover binds and the performance monitors, which reach into the RTL

@@ -801,7 +801,7 @@ edges five cycles later. ``GLS_CYCLES`` cycles (400) then follow, which covers t
 two synchronizer edges, the 64-cycle partial-sum sweep and the 128-cycle
 bitmap sweep of ``doc/interface.rst`` with room to spare.
 
-The outputs to check are listed in ``dv/gls/<top>.tsv``, each with its
+The control outputs are listed in ``dv/gls/<top>.tsv``, each with its
 level during reset or ``-`` where the interface gives none. They are
 sampled in the middle of every cycle:
 
@@ -814,8 +814,9 @@ sampled in the middle of every cycle:
   ``pready``, ``pslverr``, ``irq_o`` and the sensor's stream valid, ready
   and ``tlast``.
 
-Unknown bits on the other outputs (data and addresses) are printed as
-notes at the end and do not fail the check. The check fails on a missing
+Every other output must be known at the end of the run, unless the list
+marks it ``x`` as payload that may stay unknown, such as the W data and
+strobes of the tops until the first write. The check fails on a missing
 netlist, a compile error, a run that ends without its ``PASS`` line, or
 the time limit (``GLS_TIMEOUT``, with an address space of ``GLS_MEMORY``
 bytes for the compile and the run).
@@ -840,9 +841,21 @@ Macro                    Model
 An unknown enable or address corrupts every word that the access could
 have reached, and a read with an unknown enable or address returns X.
 
-A unit's outputs that only a valid qualifies are payload and are not in
-its list, for example the row flags at the head of ``esn_commit``'s output
-FIFO, which stay unknown until the first row is written.
+A unit's outputs that only a valid qualifies are payload. They are marked
+``x`` and not checked, for example the row flags at the head of
+``esn_commit``'s output FIFO, which stay unknown until the first row is
+written.
+
+The whole tops are too large for Icarus on a 24 GB machine (see the
+results), so ``make gls-core-<top>`` checks the top netlist with the four
+groups as black boxes, and ``make gls-esn_group`` checks the group. The
+two meet at the group's ports through ``dv/gls/esn_group.tsv``. A black
+box drives X on the group outputs that the list marks ``x``, which are
+the ones the group check leaves unknown, and 0 on the others. The core
+check fails if the core leaves a group input unknown after reset that the
+list does not mark ``x``, and the group check holds the inputs marked
+``x`` at X instead of 0. The known outputs of a black box are 0 rather
+than the group's own values, so the pair is not the whole top.
 
 Results
 ~~~~~~~
@@ -854,8 +867,8 @@ jobs, and the peaks are resident memory.
 Netlist              Cells      Result  Compile          Run (400 cycles after reset)   Target
 ===================  =========  ======  ===============  =============================  =============================
 ``esn_commit``       25,124     passed  2 s, 0.25 GB     2 s, 0.09 GB                   ``make gls-esn_commit``
-``esn_group``        805,800    passed  86 s, 7.41 GB    115 s, 2.87 GB, 5.8 cycles/s   ``make gls-esn_group``
-``esn_mem`` core     220,898    failed  16 s, 2.24 GB    37 s, 0.80 GB, 16 cycles/s     ``make gls-core-esn_mem``
+``esn_group``        805,800    passed  96 s, 7.41 GB    136 s, 2.87 GB, 4.6 cycles/s   ``make gls-esn_group``
+``esn_mem`` core     220,898    failed  17 s, 2.24 GB    44 s, 0.80 GB, 13 cycles/s     ``make gls-core-esn_mem``
 ``esn_mem``          3,444,094  not     ran out of       not run                        ``make gls-esn_mem``
                                 run     memory after
                                         40 s
@@ -865,11 +878,8 @@ The ``esn_commit`` netlist is that of ``make synth-esn_commit``, and the
 others come from ``make timing-esn_mem``. The whole ``esn_mem`` (1,388
 macros) does not compile within the 14 GB cap: Icarus stopped on a failed
 allocation at 13.7 GB resident. The group alone took 7.41 GB, so the whole
-top needs about 32 GB. ``make gls-core-esn_mem`` runs the top netlist with
-the four groups as black boxes whose outputs are tied low, so it covers the
-reset synchronizer and the core's units but not the groups or how the two
-meet. ``esn_sensor`` was not run, because no timing netlist of it was
-built.
+top needs about 32 GB. ``esn_sensor`` was not run, because no timing
+netlist of it was built.
 
 The core check fails on ``m_axi_wlast_o``, which is unknown in all 401
 samples after reset while ``m_axi_wvalid_o`` is low. The DMA's write side
@@ -877,16 +887,16 @@ drives it with a compare of its W beat counter (``w_beat_q``, reset) and
 the head of its burst-length FIFO (``u_core.u_dma.u_write.u_w_bursts``,
 whose ``entries_q`` flops have no reset). The head stays unknown until the
 first write burst is committed, and the same logic is in ``esn_sensor``.
-Every other control output of the top is known in every cycle. The core
-leaves these group inputs unknown after reset: ``mbuf_group_entry_i``,
-``mbuf_group_tile_slot_i``, ``sbuf_spu_item_i``, ``sbuf_spu_read_data_i``
-and ``wfetch_spu_write_i``. They are payload, but the group check held
-them at 0, which is one more reason why the two checks do not add up to
-the whole top.
+Every other control output of the top is known in every cycle, and the
+core leaves only the five group inputs marked ``x`` unknown.
 
-In the group, ``spu_regs_adds_o`` is unknown after reset, and the
-transfer outputs to the DMA carry unknown payload while their valids are
-low.
+The group leaves ``spu_regs_adds_o`` unknown after reset, and the payload
+of its two transfer outputs to the DMA while their valids are low. The
+RTL multiplies each way's column count, which is 0 while the way is idle,
+by the popcount of the lane RAM's read data, and we believe the mapped
+multiplier lets the RAM's X through the zero. The registers add the value
+only while a layer runs, so a four-state run of a layer on the netlist
+may see unknown ``ADDS`` counts.
 
 Invariants
 ----------

@@ -39,23 +39,29 @@ def top_ports(netlist, top):
 
 
 def control_list(path):
-    """Control outputs and their level during reset, None where reset sets no level."""
+    """Control outputs and their level during reset, None where reset sets no level, and the ports
+    marked x, which may be unknown after reset."""
     controls = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.split("#")[0].strip()
         if not line:
             continue
         fields = line.split()
-        if len(fields) != 2 or fields[1] not in ("0", "1", "-"):
-            raise SetupError(f"{path}:{number}: expected an output and its level in reset (0, 1 or -)")
+        if len(fields) != 2 or fields[1] not in ("0", "1", "-", "x"):
+            raise SetupError(f"{path}:{number}: expected an output and its level in reset (0, 1 or -)"
+                             " or a port that may be unknown (x)")
         controls[fields[0]] = None if fields[1] == "-" else fields[1]
+    unknown = [name for name, level in controls.items() if level == "x"]
+    for name in unknown:
+        del controls[name]
     if not controls:
         raise SetupError(f"{path} lists no control output")
-    return controls
+    return controls, unknown
 
 
-def stub(unit, ports, bench):
-    """A black box filled with outputs tied low, which notes the inputs left unknown after reset."""
+def stub(unit, ports, unknown, bench):
+    """A black box whose outputs marked x are unknown and whose other outputs are tied low. It
+    fails on an input unknown after reset that the unit's list does not mark x."""
     lines = ["", f"module {unit} ("]
     lines.append(",\n".join(f"    {name}" for name in ports))
     lines.append(");")
@@ -63,19 +69,25 @@ def stub(unit, ports, bench):
         lines.append(f"  {direction} [{width - 1}:0] {name};")
     for name, (direction, width) in ports.items():
         if direction == "output":
-            lines.append(f"  assign {name} = {width}'d0;")
-    lines += ["", f"  always @({bench}.done) begin"]
+            value = f"{{{width}{{1'bx}}}}" if name in unknown else f"{width}'d0"
+            lines.append(f"  assign {name} = {value};")
+    # An input that the unit's own check did not hold unknown breaks the composition of the checks
+    lines += ["", f"  always @(negedge {bench}.clk) begin"]
     for name, (direction, _) in ports.items():
-        if direction == "input":
+        if direction == "input" and name not in unknown:
             lines += [
-                f"    if (^{name} === 1'bx)",
-                f"      $display(\"NOTE %m input {name} has unknown bits after reset\");",
+                f"    if ({bench}.released && ^{name} === 1'bx) begin",
+                f"      {bench}.data_errors = {bench}.data_errors + 1;",
+                f"      if ({bench}.data_errors <= 20)",
+                f"        $display(\"ERROR %m input {name} is unknown in cycle %0d after reset, its own check"
+                f" held it known\", {bench}.cycle);",
+                "    end",
             ]
     lines += ["  end", "endmodule"]
     return "\n".join(lines) + "\n"
 
 
-def testbench(label, top, ports, controls, reset_cycles, cycles):
+def testbench(label, top, ports, controls, unknown, reset_cycles, cycles):
     lines = [
         "`timescale 1ns / 1ps",
         "",
@@ -85,6 +97,7 @@ def testbench(label, top, ports, controls, reset_cycles, cycles):
         "  integer cycle;",
         "  integer errors;",
         "  integer reset_errors;",
+        "  integer data_errors;",
         "  reg in_reset;",
         "  reg released;",
         "  event done;",
@@ -94,7 +107,8 @@ def testbench(label, top, ports, controls, reset_cycles, cycles):
     outputs = [name for name, (direction, _) in ports.items() if direction == "output"]
     for name in inputs:
         if name not in (CLOCK, RESET):
-            lines.append(f"  wire [{ports[name][1] - 1}:0] {name} = {ports[name][1]}'d0;")
+            value = f"{{{ports[name][1]}{{1'bx}}}}" if name in unknown else f"{ports[name][1]}'d0"
+            lines.append(f"  wire [{ports[name][1] - 1}:0] {name} = {value};")
     for name in outputs:
         lines.append(f"  wire [{ports[name][1] - 1}:0] {name};")
     lines += ["", f"  {top} u_dut ("]
@@ -132,16 +146,18 @@ def testbench(label, top, ports, controls, reset_cycles, cycles):
             ]
     lines += ["  end", ""]
 
-    data = [name for name in outputs if name not in controls]
+    data = [name for name in outputs if name not in controls and name not in unknown]
     lines += [
-        "  // Unknown bits of the other outputs are reported, not checked",
-        "  task report_data;",
+        "  // Other outputs must be known at the end, except those marked x",
+        "  task check_data;",
         "    begin",
     ]
     for name in data:
         lines += [
-            f"      if (^{name} === 1'bx)",
-            f"        $display(\"NOTE {name} has unknown bits after %0d cycles\", cycle);",
+            f"      if (^{name} === 1'bx) begin",
+            "        data_errors = data_errors + 1;",
+            f"        $display(\"ERROR {name} has unknown bits after %0d cycles\", cycle);",
+            "      end",
         ]
     lines += ["    end", "  endtask", ""]
 
@@ -149,6 +165,7 @@ def testbench(label, top, ports, controls, reset_cycles, cycles):
         "  initial begin",
         "    errors = 0;",
         "    reset_errors = 0;",
+        "    data_errors = 0;",
         "    cycle = 0;",
         "    in_reset = 1'b0;",
         "    released = 1'b0;",
@@ -175,16 +192,16 @@ def testbench(label, top, ports, controls, reset_cycles, cycles):
         "      end",
         "    end",
         "    @(negedge clk);",
-        "    report_data;",
+        "    check_data;",
         "    -> done;",
         "    #0.1;",
         "",
-        "    if (errors == 0 && reset_errors == 0)",
+        "    if (errors == 0 && reset_errors == 0 && data_errors == 0)",
         f"      $display(\"PASS {label}: {len(controls)} control outputs known in each of %0d cycles after reset"
-        " and at their reset levels during it\", cycle);",
+        f" and at their reset levels during it, {len(data)} other outputs known at the end\", cycle);",
         "    else",
-        f"      $display(\"FAIL {label}: %0d unknown control samples after reset, %0d wrong levels in reset\","
-        " errors, reset_errors);",
+        f"      $display(\"FAIL {label}: %0d unknown control samples after reset, %0d wrong levels in reset,"
+        " %0d unknown samples of other ports\", errors, reset_errors, data_errors);",
         "    $fflush;",
         "    $finish;",
         "  end",
@@ -204,31 +221,36 @@ def main():
     parser.add_argument("--label", help="name of the check in its result line, gls_<top> by default")
     parser.add_argument("--stub", help="black-box unit of the netlist to fill with tied-off outputs")
     parser.add_argument("--stub-netlist", type=Path, help="netlist that gives the stub's ports")
+    parser.add_argument("--stub-controls", type=Path, help="control list of the stub's unit")
     parser.add_argument("--output", type=Path, required=True)
     args = parser.parse_args()
 
     try:
         ports = top_ports(args.netlist, args.top)
-        controls = control_list(args.controls)
+        controls, unknown = control_list(args.controls)
         for name in (CLOCK, RESET):
             if ports.get(name, ("", 0))[0] != "input":
                 raise SetupError(f"{args.top} has no input {name}")
         for name in controls:
             if ports.get(name, ("", 0))[0] != "output":
                 raise SetupError(f"{name} of {args.controls} is no output of {args.top}")
+        for name in unknown:
+            if name not in ports or name in (CLOCK, RESET):
+                raise SetupError(f"{name} of {args.controls} is no data port of {args.top}")
         if args.cycles < 1:
             raise SetupError("no cycle to simulate after reset")
-        if (args.stub is None) != (args.stub_netlist is None):
-            raise SetupError("--stub and --stub-netlist go together")
+        if not (args.stub is None) == (args.stub_netlist is None) == (args.stub_controls is None):
+            raise SetupError("--stub, --stub-netlist and --stub-controls go together")
         stub_ports = top_ports(args.stub_netlist, args.stub) if args.stub else None
+        stub_unknown = control_list(args.stub_controls)[1] if args.stub else None
     except (SetupError, OSError) as error:
         print(f"gls_tb {args.top}: {error}", file=sys.stderr)
         return 1
 
     label = args.label or f"gls_{args.top}"
-    text = testbench(label, args.top, ports, controls, args.reset_cycles, args.cycles)
+    text = testbench(label, args.top, ports, controls, unknown, args.reset_cycles, args.cycles)
     if stub_ports:
-        text += stub(args.stub, stub_ports, f"tb_{label}")
+        text += stub(args.stub, stub_ports, stub_unknown, f"tb_{label}")
     args.output.write_text(text)
     return 0
 
