@@ -872,23 +872,27 @@ Netlist              Cells      Result  Compile          Run (400 cycles after r
 ``esn_mem``          3,444,094  not     ran out of       not run                        ``make gls-esn_mem``
                                 run     memory after
                                         40 s
+``esn_sensor`` core  273,757    failed  23 s, 2.78 GB    52 s, 1.00 GB, 11 cycles/s     ``make gls-core-esn_sensor``
+``esn_sensor``       3,496,953  not     ran out of       not run                        ``make gls-esn_sensor``
+                                run     memory after
+                                        45 s
 ===================  =========  ======  ===============  =============================  =============================
 
 The ``esn_commit`` netlist is that of ``make synth-esn_commit``, and the
-others come from ``make timing-esn_mem``. The whole ``esn_mem`` (1,388
-macros) does not compile within the 14 GB cap: Icarus stopped on a failed
-allocation at 13.7 GB resident. The group alone took 7.41 GB, so the whole
-top needs about 32 GB. ``esn_sensor`` was not run, because no timing
-netlist of it was built.
+others come from ``make timing-esn_mem`` and ``make timing-esn_sensor``.
+Neither whole top compiles within the 14 GB cap: Icarus stopped on a
+failed allocation at 13.7 GB resident in both. The group alone took
+7.41 GB, so a whole top needs about 32 GB.
 
 The core check fails on ``m_axi_wlast_o``, which is unknown in all 401
 samples after reset while ``m_axi_wvalid_o`` is low. The DMA's write side
 drives it with a compare of its W beat counter (``w_beat_q``, reset) and
 the head of its burst-length FIFO (``u_core.u_dma.u_write.u_w_bursts``,
 whose ``entries_q`` flops have no reset). The head stays unknown until the
-first write burst is committed, and the same logic is in ``esn_sensor``.
-Every other control output of the top is known in every cycle, and the
-core leaves only the five group inputs marked ``x`` unknown.
+first write burst is committed. The sensor's core check fails on the same
+output. Every other control output of both tops, the sensor's streams
+included, is known in every cycle, and the cores leave only the five
+group inputs marked ``x`` unknown.
 
 The group leaves ``spu_regs_adds_o`` unknown after reset, and the payload
 of its two transfer outputs to the DMA while their valids are low. The
