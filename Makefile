@@ -258,5 +258,116 @@ pnr-%:
 	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/corners.tcl) RUN_LOG_NAME_STEM=corners
 	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr asap7 $* base
 
+# Reset check of a synthesized netlist in Icarus, outside the test command. The whole tops are
+# the top netlist of make timing-<top> with its group black boxes filled from the group's netlist,
+# and a missing or outdated netlist runs that target. Any other block takes the netlist of
+# make synth-<block>. Every flop and RAM starts unknown. dv/gls/<top>.tsv lists the control
+# outputs that must be known in every cycle after reset and the payload ports that may stay
+# unknown, and every other output must be known at the end. The compile and the run each have
+# GLS_TIMEOUT and an address space of GLS_MEMORY bytes.
+GLS_TOP ?= esn_mem
+GLS_CYCLES ?= 400
+GLS_TIMEOUT ?= 3h
+GLS_MEMORY ?= 14000000000
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_BUILD = $(abspath $(BUILD))/gls
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_WHOLE_TOPS = esn_mem esn_sensor
+gls_netlist = $(if $(filter $(GLS_WHOLE_TOPS),$(1)),$(GLS_BUILD)/$(1)/netlist.v,$(SYN_RESULTS)/$(1)/base/1_2_yosys.v)
+GLS_RUN = /usr/bin/time -v prlimit --as=$(GLS_MEMORY) timeout $(GLS_TIMEOUT)
+GLS_STAMP = perl -MTime::HiRes=time -pe 'BEGIN { $$start = time } $$_ = sprintf("%9.1f %s", time - $$start, $$_)'
+GLS_FIGURES = awk '/Elapsed \(wall/ { wall = $$NF } /Maximum resident/ { peak = $$NF / 1048576 } \
+  END { printf "%s, peak %.2f GB", wall, peak }'
+
+.PHONY: gls gls-tb
+
+gls: $(addprefix gls-,$(GLS_TOP))
+
+$(SYN_RESULTS)/esn_mem/model/1_2_yosys.v: $(call top_files,esn_mem) $(wildcard syn/*)
+	$(MAKE) --no-print-directory timing-esn_mem
+
+$(SYN_RESULTS)/esn_sensor/model/1_2_yosys.v: $(call top_files,esn_sensor) $(wildcard syn/*)
+	$(MAKE) --no-print-directory timing-esn_sensor
+
+$(SYN_RESULTS)/%/base/1_2_yosys.v:
+	@echo "$@ is missing, make synth-$* writes it"; exit 1
+
+$(GLS_BUILD)/%/netlist.v: $(SYN_RESULTS)/%/model/1_2_yosys.v $(SYN_GROUP_MODEL)
+	@mkdir -p $(@D)
+	$(PYTHON) syn/assemble.py --top $* --unit esn_group --netlist $< --source $(SYN_GROUP)/1_2_yosys.v \
+	  --output $@ --stat $(@D)/netlist_stat.txt
+
+# The check itself: 1 the name of the check, 2 the top, 3 the netlist, 4 more testbench options
+define gls_check
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	@test -f dv/gls/$(2).tsv || { echo "$(1): control list dv/gls/$(2).tsv not found"; exit 1; }
+	@mkdir -p $(GLS_BUILD)/$(1)
+	$(PYTHON) dv/gls/gls_tb.py --netlist $(3) --top $(2) --controls dv/gls/$(2).tsv \
+	  --cycles $(GLS_CYCLES) --label $(1) $(4) --output $(GLS_BUILD)/$(1)/tb_$(1).v
+	@echo "$(1): compiling $(3)"
+	@$(GLS_RUN) $(IVERILOG) -g2005 -o $(GLS_BUILD)/$(1)/tb_$(1).vvp -s tb_$(1) \
+	  $(GLS_BUILD)/$(1)/tb_$(1).v $(3) dv/gls/asap7_rams.v \
+	  $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v > $(GLS_BUILD)/$(1)/compile.log 2>&1 \
+	  || { status=$$?; grep -v ': sorry: ifnone' $(GLS_BUILD)/$(1)/compile.log | tail -n 30; \
+	       echo "FAIL $(1): compile ended with status $$status, 124 for the time limit" \
+	         "(log in $(GLS_BUILD)/$(1)/compile.log)"; exit 1; }
+	@echo "$(1): compile $$($(GLS_FIGURES) $(GLS_BUILD)/$(1)/compile.log)"
+	@set -o pipefail; $(GLS_RUN) $(VVP) -n $(GLS_BUILD)/$(1)/tb_$(1).vvp 2> $(GLS_BUILD)/$(1)/run.time \
+	  | $(GLS_STAMP) > $(GLS_BUILD)/$(1)/run.log \
+	  || { status=$$?; tail -n 30 $(GLS_BUILD)/$(1)/run.time $(GLS_BUILD)/$(1)/run.log; \
+	       echo "FAIL $(1): simulation ended with status $$status, 124 for the time limit" \
+	         "(log in $(GLS_BUILD)/$(1)/run.log)"; exit 1; }
+	@echo "$(1): run $$($(GLS_FIGURES) $(GLS_BUILD)/$(1)/run.time), $$(awk \
+	  '/reset released/ { start = $$1 } $$2 == "cycle" { now = $$1; cycles = $$3 } \
+	  END { if (now > start) printf "%d cycles after reset in %.1f s, %.2f cycles/s", \
+	  cycles, now - start, cycles / (now - start) }' $(GLS_BUILD)/$(1)/run.log)"
+	@grep -E '^ *[0-9.]+ (ERROR|NOTE)' $(GLS_BUILD)/$(1)/run.log | head -n 40 || true
+	@grep -E '^ *[0-9.]+ (PASS|FAIL) $(1):' $(GLS_BUILD)/$(1)/run.log | sed -e 's/^ *[0-9.]* //' \
+	  || { echo "FAIL $(1): no result line (log in $(GLS_BUILD)/$(1)/run.log)"; exit 1; }
+	@grep -qE '^ *[0-9.]+ PASS $(1):' $(GLS_BUILD)/$(1)/run.log
+endef
+
+gls-%:
+	$(MAKE) --no-print-directory $(call gls_netlist,$*)
+	$(call gls_check,gls_$*,$*,$(call gls_netlist,$*))
+
+# The core of a whole top with the groups as black boxes whose control outputs are tied low and
+# whose other outputs are unknown. It checks the core's units and the reset synchronizer, not the
+# top, and it notes the group inputs that the core leaves unknown.
+GLS_STUB = --stub esn_group --stub-netlist $(SYN_GROUP)/1_2_yosys.v --stub-controls dv/gls/esn_group.tsv
+
+gls-core-%: $(SYN_RESULTS)/%/model/1_2_yosys.v $(SYN_GROUP_MODEL)
+	@mkdir -p $(GLS_BUILD)/$*
+	$(PYTHON) -c 'import sys; sys.path.insert(0, "syn"); import assemble, pathlib; \
+	  pathlib.Path(sys.argv[2]).write_text(assemble.drop_parameters(pathlib.Path(sys.argv[1]).read_text(), ["esn_group"]))' \
+	  $< $(GLS_BUILD)/$*/core.v
+	$(call gls_check,gls_core_$*,$*,$(GLS_BUILD)/$*/core.v,$(GLS_STUB))
+
+# One top-level test on the esn_mem netlist in Verilator, with the testbench of dv/tb but without
+# the checker binds, the cover binds and the performance monitors, which reach into the RTL
+# hierarchy. Their package is kept, because the testbench prints its counts. Module inlining
+# stays on, because the cells would otherwise remain 3.4 M separate modules.
+GLS_TEST ?= top_smoke
+GLS_TB_BUILD = $(GLS_BUILD)/tb
+GLS_TB_VFLAGS = $(filter-out -fno-inline $(COVERAGE_FLAGS),$(TB_VFLAGS))
+
+gls-tb: $(GLS_BUILD)/esn_mem/netlist.v $(TB_MODEL_LIB)
+	$(if $(TB_ARGS_$(GLS_TEST)),,$(error gls-tb: no test named $(GLS_TEST)))
+	@mkdir -p $(GLS_TB_BUILD)
+	sed -n '/^package esn_perf_pkg;/,/^endpackage/p' dv/tb/esn_perf_mon.sv > $(GLS_TB_BUILD)/esn_perf_pkg.sv
+	@echo "gls-tb: building tb_esn_mem on $<"
+	@$(GLS_RUN) $(VERILATOR) $(GLS_TB_VFLAGS) -Mdir $(GLS_TB_BUILD) -o tb_esn_mem --top-module tb_esn_mem \
+	  rtl/esn_pkg.sv $(GLS_TB_BUILD)/esn_perf_pkg.sv $(filter-out $(TB_DIR)/esn_perf_mon.sv,$(TB_SRCS)) \
+	  $< dv/gls/asap7_rams.v $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v \
+	  $(abspath $(TB_MODEL_LIB)) > $(GLS_TB_BUILD)/build.log 2>&1 \
+	  || { status=$$?; tail -n 40 $(GLS_TB_BUILD)/build.log; \
+	       echo "FAIL gls-tb: build ended with status $$status, 124 for the time limit"; exit 1; }
+	@echo "gls-tb: build $$($(GLS_FIGURES) $(GLS_TB_BUILD)/build.log)"
+	@$(GLS_RUN) $(GLS_TB_BUILD)/tb_esn_mem $(or $(TB_RUNFLAGS_PLAIN),$(TB_RUNFLAGS)) $(TB_ARGS_$(GLS_TEST)) \
+	  +name=$(GLS_TEST) > $(GLS_TB_BUILD)/$(GLS_TEST).log 2>&1; \
+	  status=$$?; grep -vE '^\s' $(GLS_TB_BUILD)/$(GLS_TEST).log | tail -n 20; \
+	  echo "gls-tb: run $$($(GLS_FIGURES) $(GLS_TB_BUILD)/$(GLS_TEST).log)"; exit $$status
+
 clean:
 	rm -rf $(BUILD)

@@ -898,6 +898,124 @@ Deep chain on the binner      ``sensor_deep`` (three layers, 5 x 5    ``make tes
                               stride-2 first layer, T = 4)
 ============================  ======================================  ==========================
 
+Netlist check
+-------------
+
+``make gls-<top>`` runs a synthesized netlist in Icarus Verilog 13 from
+unknown state and checks that it leaves reset with its control outputs
+known. The netlist is simulated with the ASAP7 cell models (the RVT files
+and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and with
+our models of the RAM macros in ``dv/gls/asap7_rams.v``, because the PDK
+gives none. ``dv/gls/gls_tb.py`` writes the testbench from the ports of the
+netlist's top module. Every input other than the clock and ``rst_ni`` is
+held at 0, which is idle for every port of both tops. Nothing is
+initialized, so every flop and RAM word starts at X. ``rst_ni`` is high for
+two cycles, is asserted between clock edges, and is released between
+edges five cycles later. ``GLS_CYCLES`` cycles (400) then follow, which covers the
+two synchronizer edges, the 64-cycle partial-sum sweep and the 128-cycle
+bitmap sweep of ``doc/interface.rst`` with room to spare.
+
+The control outputs are listed in ``dv/gls/<top>.tsv``, each with its
+level during reset or ``-`` where the interface gives none. They are
+sampled in the middle of every cycle:
+
+* during reset, from the first clock edge after ``rst_ni`` falls, every
+  output with a level must be at it (the reset table of the interface:
+  the AXI valids and readies, ``pready``, ``irq_o``, and for
+  ``esn_sensor`` ``s_axis_aer_tready`` and ``m_axis_cls_tvalid``),
+* after the release, every listed output must be 0 or 1 in every cycle.
+  For the tops these are the AXI valids, readies and ``wlast``,
+  ``pready``, ``pslverr``, ``irq_o`` and the sensor's stream valid, ready
+  and ``tlast``.
+
+Every other output must be known at the end of the run, unless the list
+marks it ``x`` as payload that may stay unknown, such as the W data and
+strobes of the tops until the first write. The check fails on a missing
+netlist, a compile error, a run that ends without its ``PASS`` line, or
+the time limit (``GLS_TIMEOUT``, with an address space of ``GLS_MEMORY``
+bytes for the compile and the run).
+
+The macro models follow what the synthesis bodies of ``esn_ram_1p`` and
+``esn_ram_1r1w`` assume of the macros:
+
+=======================  =====================================================
+Macro                    Model
+=======================  =====================================================
+``fakeram7_128x64``      One port. A read returns the word in the next cycle.
+                         A write leaves the read data unknown, because the
+                         wrapper takes read data only in the cycle after a
+                         read, and an idle cycle holds it.
+``fakeregfile_32x46``,   One read and one write port with a bit mask. A read
+``fakeregfile_64x64``,   returns the word before a write to the same row in
+``fakeregfile_128x64``   the same cycle, as the wrapper's behavioural body
+                         does, and an idle read port holds its data, which
+                         the wrapper needs for slices that are not read.
+=======================  =====================================================
+
+An unknown enable or address corrupts every word that the access could
+have reached, and a read with an unknown enable or address returns X.
+
+A unit's outputs that only a valid qualifies are payload. They are marked
+``x`` and not checked, for example the row flags at the head of
+``esn_commit``'s output FIFO, which stay unknown until the first row is
+written.
+
+The whole tops are too large for Icarus on a 24 GB machine (see the
+results), so ``make gls-core-<top>`` checks the top netlist with the four
+groups as black boxes, and ``make gls-esn_group`` checks the group. The
+two meet at the group's ports through ``dv/gls/esn_group.tsv``. A black
+box drives X on the group outputs that the list marks ``x``, which are
+the ones the group check leaves unknown, and 0 on the others. The core
+check fails if the core leaves a group input unknown after reset that the
+list does not mark ``x``, and the group check holds the inputs marked
+``x`` at X instead of 0. The known outputs of a black box are 0 rather
+than the group's own values, so the pair is not the whole top.
+
+Results
+~~~~~~~
+
+Compile and run times are wall-clock, on a machine shared with other
+jobs, and the peaks are resident memory.
+
+===================  =========  ======  ===============  =============================  =============================
+Netlist              Cells      Result  Compile          Run (400 cycles after reset)   Target
+===================  =========  ======  ===============  =============================  =============================
+``esn_commit``       25,124     passed  2 s, 0.25 GB     2 s, 0.09 GB                   ``make gls-esn_commit``
+``esn_group``        805,800    passed  96 s, 7.41 GB    136 s, 2.87 GB, 4.6 cycles/s   ``make gls-esn_group``
+``esn_mem`` core     220,898    failed  17 s, 2.24 GB    44 s, 0.80 GB, 13 cycles/s     ``make gls-core-esn_mem``
+``esn_mem``          3,444,094  not     ran out of       not run                        ``make gls-esn_mem``
+                                run     memory after
+                                        40 s
+``esn_sensor`` core  273,757    failed  23 s, 2.78 GB    52 s, 1.00 GB, 11 cycles/s     ``make gls-core-esn_sensor``
+``esn_sensor``       3,496,953  not     ran out of       not run                        ``make gls-esn_sensor``
+                                run     memory after
+                                        45 s
+===================  =========  ======  ===============  =============================  =============================
+
+The ``esn_commit`` netlist is that of ``make synth-esn_commit``, and the
+others come from ``make timing-esn_mem`` and ``make timing-esn_sensor``.
+Neither whole top compiles within the 14 GB cap: Icarus stopped on a
+failed allocation at 13.7 GB resident in both. The group alone took
+7.41 GB, so a whole top needs about 32 GB.
+
+The core check fails on ``m_axi_wlast_o``, which is unknown in all 401
+samples after reset while ``m_axi_wvalid_o`` is low. The DMA's write side
+drives it with a compare of its W beat counter (``w_beat_q``, reset) and
+the head of its burst-length FIFO (``u_core.u_dma.u_write.u_w_bursts``,
+whose ``entries_q`` flops have no reset). The head stays unknown until the
+first write burst is committed. The sensor's core check fails on the same
+output. Every other control output of both tops, the sensor's streams
+included, is known in every cycle, and the cores leave only the five
+group inputs marked ``x`` unknown.
+
+The group leaves ``spu_regs_adds_o`` unknown after reset, and the payload
+of its two transfer outputs to the DMA while their valids are low. The
+RTL multiplies each way's column count, which is 0 while the way is idle,
+by the popcount of the lane RAM's read data, and we believe the mapped
+multiplier lets the RAM's X through the zero. The registers add the value
+only while a layer runs, so a four-state run of a layer on the netlist
+may see unknown ``ADDS`` counts.
+
 Invariants
 ----------
 
