@@ -98,27 +98,18 @@ module esn_neuron
   localparam membrane_t MembraneMin = {1'b1, {(MembraneWidth - 1) {1'b0}}};
 
   function automatic membrane_t sat16(logic signed [PsumWidth-1:0] value);
-    membrane_t result;
-    if (value > PsumWidth'(MembraneMax)) begin
-      result = MembraneMax;
-    end else if (value < PsumWidth'(MembraneMin)) begin
-      result = MembraneMin;
-    end else begin
-      result = value[MembraneWidth-1:0];
-    end
-    return result;
+    if (value > PsumWidth'(MembraneMax)) return MembraneMax;
+    if (value < PsumWidth'(MembraneMin)) return MembraneMin;
+    return value[MembraneWidth-1:0];
   endfunction
 
   function automatic membrane_t sat_add16(membrane_t a, membrane_t b);
     wide_membrane_t sum;
-    membrane_t result;
     sum = {a[MembraneWidth-1], a} + {b[MembraneWidth-1], b};
     if (sum[MembraneWidth] != sum[MembraneWidth-1]) begin
-      result = sum[MembraneWidth] ? MembraneMin : MembraneMax;
-    end else begin
-      result = sum[MembraneWidth-1:0];
+      return sum[MembraneWidth] ? MembraneMin : MembraneMax;
     end
-    return result;
+    return sum[MembraneWidth-1:0];
   endfunction
 
   // Stage registers, index 0 is the read stage and Stages-1 the fire stage
