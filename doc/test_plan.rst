@@ -982,11 +982,11 @@ Netlist              Cells      Result  Compile          Run (400 cycles after r
 ===================  =========  ======  ===============  =============================  =============================
 ``esn_commit``       25,124     passed  2 s, 0.25 GB     2 s, 0.09 GB                   ``make gls-esn_commit``
 ``esn_group``        805,800    passed  96 s, 7.41 GB    136 s, 2.87 GB, 4.6 cycles/s   ``make gls-esn_group``
-``esn_mem`` core     220,898    failed  17 s, 2.24 GB    44 s, 0.80 GB, 13 cycles/s     ``make gls-core-esn_mem``
+``esn_mem`` core     221,264    passed  18 s, 2.24 GB    47 s, 0.80 GB, 12 cycles/s     ``make gls-core-esn_mem``
 ``esn_mem``          3,444,094  not     ran out of       not run                        ``make gls-esn_mem``
                                 run     memory after
                                         40 s
-``esn_sensor`` core  273,757    failed  23 s, 2.78 GB    52 s, 1.00 GB, 11 cycles/s     ``make gls-core-esn_sensor``
+``esn_sensor`` core  273,676    passed  24 s, 2.77 GB    57 s, 1.00 GB, 10 cycles/s     ``make gls-core-esn_sensor``
 ``esn_sensor``       3,496,953  not     ran out of       not run                        ``make gls-esn_sensor``
                                 run     memory after
                                         45 s
@@ -998,15 +998,15 @@ Neither whole top compiles within the 14 GB cap: Icarus stopped on a
 failed allocation at 13.7 GB resident in both. The group alone took
 7.41 GB, so a whole top needs about 32 GB.
 
-The core check fails on ``m_axi_wlast_o``, which is unknown in all 401
-samples after reset while ``m_axi_wvalid_o`` is low. The DMA's write side
-drives it with a compare of its W beat counter (``w_beat_q``, reset) and
-the head of its burst-length FIFO (``u_core.u_dma.u_write.u_w_bursts``,
-whose ``entries_q`` flops have no reset). The head stays unknown until the
-first write burst is committed. The sensor's core check fails on the same
-output. Every other control output of both tops, the sensor's streams
-included, is known in every cycle, and the cores leave only the five
-group inputs marked ``x`` unknown.
+Both core checks pass. Every control output of both tops, the sensor's
+streams included, is known in every cycle after reset, and no group input
+other than the five marked ``x`` is unknown. ``m_axi_wlast_o`` needs the
+gate that the DMA's write side puts on it. WLAST compares the W beat
+counter with the head of the burst-length FIFO
+(``u_core.u_dma.u_write.u_w_bursts``), whose ``entries_q`` flops have no
+reset and stay unknown until the first write burst is committed, so it is
+ANDed with ``m_axi_wvalid_o``. Both core netlists keep that gate (an
+``AND2x2_ASAP7_75t_R`` from ``m_axi_wvalid_o`` to ``m_axi_wlast_o``).
 
 The group leaves ``spu_regs_adds_o`` unknown after reset, and the payload
 of its two transfer outputs to the DMA while their valids are low. The
