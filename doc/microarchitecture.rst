@@ -142,12 +142,16 @@ returns beats in request order and the tables are needed first. The first
 window always starts at row 0 of input region ``(t = 0, ib = 0)``, so its
 directory beats lie at ``in_base`` and number at most ``min(ceil(H_in / 4),
 18)``, whatever the cut of the first tile turns out to be. ``esn_dir_prefetch``
-reads those beats on the descriptor client, which is idle while a layer runs,
-and holds them. It sits on the S-Buffer's window client and answers the
-S-Buffer's first request of the layer from the held beats when the request
-starts at ``in_base`` and asks for no more beats than are held (or arriving).
-Any other first request drops the held beats and goes to the DMA, as every
-later request does.
+reads those beats on the descriptor client and holds them. The prefetch owns
+that client from its request to its last beat. A layer without mask entries
+can finish its issue in that time, and the sequencer's request for the next
+descriptor then waits, neither passed to the DMA nor answered, until the last
+directory beat has arrived. The class count reads of ``esn_sensor`` take the
+client ahead of both. The prefetch sits on the S-Buffer's window client and
+answers the S-Buffer's first request of the layer from the held beats when
+the request starts at ``in_base`` and asks for no more beats than are held
+(or arriving). Any other first request drops the held beats and goes to the
+DMA, as every later request does.
 
 The tiler cuts the first tile once all tables of the pass have arrived and
 been checked, and the issuer then requests the tile's masks and the first
@@ -793,6 +797,7 @@ Port of ``esn_core``          Dir  Width  Meaning
 ``regs_bin_write_o``          out  1      pulse in the pready cycle of a whole-word
                                           write to the window
 ``regs_bin_index_o``          out  5      word index in the window (``paddr[6:2]``)
+``regs_bin_write_index_o``    out  5      word index of the write, from a flop
 ``regs_bin_wdata_o``          out  32     write data
 ``bin_regs_rdata_i``          in   32     the word at ``regs_bin_index_o``,
                                           combinational, taken in the first access
@@ -810,6 +815,18 @@ Port of ``esn_core``          Dir  Width  Meaning
 ``regs_bin_result_o``         out  ..     ``chain_result_t``, the values the
                                           registers take at the end of this cycle
 ============================  ===  =====  ==========================================
+
+A binner write is decoded in the first access cycle, like the register file's
+own writes. In its pready cycle only ``psel``, ``penable`` and ``pwrite``
+reach the write pulse, and the binner takes the word from
+``regs_bin_write_index_o``, the flopped write word. Reads keep the
+combinational ``regs_bin_index_o``, because their data are taken in the first
+cycle. We do this because the enable edge of ``BIN_CTRL`` clears the binner's
+counters and restarts its intake and scan in the pready cycle. For the same
+reason ``BIN_STARTS`` takes its step from a flop, one cycle after
+``regs_bin_start_ready_o``. That pulse depends on an APB ``START`` in its
+pready cycle, and the binner, mapped on its own, had it at the carry-in of the
+counter's ripple, behind 15 OR gates.
 
 The result values are the next-state values of the live registers, so a
 chain end that also counts a layer or sets the error code hands over the new

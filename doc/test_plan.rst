@@ -122,8 +122,9 @@ in the scenario) fails. ``make model-test`` covers the check with a chain
 read in full, one weight header left out, outcomes that allow and rule out
 layer 2 of a three-layer chain, a failed descriptor read in part, a table
 read before the last field beat of its descriptor, a read of a block
-without mask entries, a ninth descriptor beat, a beat past the weights, and
-a ``MASK_TABLE`` stop with and without its broken table read.
+without mask entries, a ninth descriptor beat, a beat past the weights, a
+``MASK_TABLE`` stop with and without its broken table read, and a chain
+read once and twice with its descriptors required once.
 
 The interface fixes what a pair reads and where each structure ends, but
 not how often a structure is read. Resident and streamed weights, tile by
@@ -131,7 +132,9 @@ tile mask loads and early reads of the next layer's structures are all
 allowed, so the check asks for each beat at least once per use. It prints
 the least and the most full reads of each kind of structure for
 information (``esn_reads: full reads per structure``), but does not check
-them. These are also left open by the interface, so the check allows them
+them, except that a test can require one read of each structure of a kind
+(``+read_once``, which fails every required beat read more than once). These
+are also left open by the interface, so the check allows them
 without requiring them: the reserved descriptor beats 5 to 7, the beats of
 absent weight columns, the weights of an output block whose entries retain
 no lane below ``C_out``, and the structures of the layer that stopped other
@@ -265,6 +268,30 @@ with what their logs show.
      - ``test-top``
      - One-layer chains with T of 9, 16, 17 and 31 on maps of 2 x 3 to
        4 x 5
+   * - Membrane saturation: a current beyond the 16-bit membrane range and
+       a membrane plus current beyond it, of both signs, with either reset
+     - ``top_saturation``; ``make model-crosscheck`` (``saturation_*``
+       cases)
+     - ``test-top``, ``model-check``
+     - Six one-layer chains at 90% spike density with final membranes
+       written, four on 8 x 8 maps and two on 1 x 1 classifier maps. Weights of 96 to 127 on 80 channels give
+       currents above 32,767 inside the map and smaller ones at its edges,
+       which overflow the membrane a timestep or more later, with a
+       threshold of 12,000 and subtraction and with 32,767 and reset to
+       zero. Weights of -128 to -97 do the same below -32,768. The last
+       chain alternates the sign of the current at every timestep
+       (``alternate=1``), so that the clamp of the current changes the
+       membrane. The 1 x 1 chains (384 channels, every lane retained)
+       overflow one membrane per lane, updated on consecutive cycles, above
+       the range with subtraction and below it with reset to zero. The
+       model counts 11,563 updates with a current above 32,767, 4,838
+       below -32,768, 8,945 and 4,508 membranes above and below the range
+       and 2,579 updates in which the current's clamp changes the
+       membrane. The test passes in 130,797 cycles. ``+saturate=1`` fails the test when one of
+       these counts is zero. The cross-check compares the same counts of
+       the model with its windowed and dense NumPy evaluations, and its
+       ``saturation_*`` cases fail without an update of each kind they
+       name.
    * - Chains whose shapes change sharply
      - ``top_shapes``; ``top_channels_wide``
      - ``test-top``
@@ -327,6 +354,30 @@ with what their logs show.
        in the cycle after the second descriptor's request first waits. The
        request must stay up until the clear, and each of the three chains
        must meet it.
+   * - The next descriptor requested while the first window's directory is
+       read
+     - ``top_next_desc_prefetch``
+     - ``test-top``
+     - Eight chains of three 6 x 6 layers (15 to 15 channels, ``k = 7``,
+       ``p = 3``, ``T = 1``, codeword width 4) at a read latency of 4
+       cycles. The middle layer has no mask entry (``pruned=0x1``, so its
+       row pointer table is all zero). From the AR of that layer's
+       directory read (``+read_stall=output:0:220:70``) R is stalled for
+       220 cycles and AR is held for 70, so the middle layer issues its
+       empty work and the third descriptor is requested while the
+       directory read still holds the descriptor client. Every chain must
+       match the model, end with ``DONE`` and ``LAYERS_DONE`` 3
+       (``+expect_done=1``) and read every field beat of each descriptor
+       exactly once (``+read_once=desc``). Before the descriptor client
+       mux kept the sequencer's request from the DMA during the directory
+       read, the test failed. Chain 0 ended with ``ERR_CODE`` 1
+       (``DESC_RANGE``), ``ERR_ADDR`` at the third descriptor and
+       ``LAYERS_DONE`` 2 where the model expects ``DONE`` and 3, with the
+       third descriptor read 7 times, and the run stopped at 20 errors in
+       chain 2. Each of the seven other chains, run alone, ended with
+       ``DONE`` but read the third descriptor 9 times. With the mend the
+       test passes (``make tb-top_next_desc_prefetch``) in 19,252 cycles,
+       every descriptor read once.
    * - An APB access and a layer start in the first cycle after reset
      - ``top_reset``, ``top_reset_points``, ``top_regs`` (APB phases
        against the end of reset)
@@ -376,6 +427,16 @@ with what their logs show.
        ``len0``, ``offlow``, ``offend`` and ``short``. ``MALFORMED_ROWS``,
        ``STATUS.STREAM_ERR``, ``IRQ_STATUS.STREAM`` and ``LAYERS_DONE``
        match the model.
+   * - A row that fails on its header count still ends the previous row for
+       the offset check
+     - ``top_err_countspan``
+     - ``test-top``
+     - ``countspan`` rows: a header count over ``W_in`` and a length that
+       covers the next row's packet, which starts one beat after the header.
+       Once on the 8 x 16 one-channel ``k = 1`` map with every output
+       retained, where the model expects ``MALFORMED_ROWS`` of 2, and three
+       times among overlapping ``k = 3`` windows. Registers and outputs match
+       the model, whose own case is in ``make model-test``.
    * - Bad row pointer tables
      - ``top_err_masktable``
      - ``test-top``
@@ -531,7 +592,8 @@ of each log to its status file). The longest of them are
 With the stricter structure read check, the header's reset values, the
 shared ``ABORT`` read-out, ``top_next_err_dropped`` and the ``large`` tables
 of ``top_err_masktable``, ``make test-top`` ran 67 tests: 66 passed and
-``perf_target`` failed as known (0.342 of the peak, 20,627 cycles), in 18
+``perf_target`` failed as known (0.342 of the peak, 3,591,998 adds in
+20,510 cycles of ``CYCLES``), in 18
 minutes on a lightly loaded machine. ``make test-sensor`` passed all 27
 tests in 17 minutes. In these runs every descriptor, row pointer table,
 mask stream and weight block of the layers done was read exactly once per
@@ -627,8 +689,8 @@ some cycles after the opening word or in the cycle right after it.
 It compares the regions and chain bases at every start, every class word and
 its ``tlast``, the frame end, that no word of an errored beat or a later beat
 is taken, the ``RESULT`` pulse and every chain result word after every chain
-end (with ``LAYERS_DONE`` zero for the flush from idle), and the binner
-counters after the last enable. It reads the design only through its ports
+end (with ``LAYERS_DONE`` zero for the flush from idle), and ``BIN_EVENTS``,
+``BIN_BACKWARD``, ``BIN_RANGE`` and ``BIN_STARTS`` after the last enable. It reads the design only through its ports
 and registers. ``IRQ_STATUS.RESULT`` and ``OVERRUN`` are set in ``esn_regs``
 and are not part of this testbench.
 
@@ -1639,16 +1701,34 @@ Unit                        Line %  Branch %  Left uncovered and why
                                               decode. Branches 101, 102 and 109, membrane
                                               saturation: a psum beyond the 16-bit membrane
                                               range (101, 102) or a membrane plus psum that
-                                              overflows it (109). These are reachable, and
-                                              neither ``tb_neuron`` nor a top-level test
-                                              reaches them, because their psums and
-                                              membranes stay small. A case that reaches them
-                                              is a lane whose psum of one timestep passes
-                                              32,767, for example 300 events of weight 127
+                                              overflows it (109). ``top_saturation`` takes
+                                              them, but their counters stay at zero (see
+                                              below)
 ``esn_gap_writer``          98.6    100       line 205, the ``default`` arm of the state decode
 ``esn_gap_encoder``         98.7    100       line 156, the ``default`` arm of the state decode
 ``esn_binner_scan``         98.8    100       line 152, the ``default`` arm of the state decode
 ==========================  ======  ========  ===================================================
+
+No test reached the saturation branches of ``esn_neuron`` in that run, so
+we added ``top_saturation``. In a build with coverage its data file still
+gives zero for the ``if`` arms of branches 101, 102 and 109, although the
+arms around them show that they are taken. The block of lines 100 to 103
+was entered 45,248 times, and the ``else`` arm of line 101 counted 33,685
+and that of line 102 counted 28,847. That leaves 11,563 and 4,838 updates
+taken by the two ``if`` arms, which are exactly the model's counts of
+currents above 32,767 and below -32,768. The two arms of the conditional
+on line 110 inside branch 109 counted 8,955 and 4,512 against the model's
+8,945 and 4,508 membranes above and below the range. These are evaluations
+of combinational code, so the counts can differ a little from the count of
+neuron updates. In ``top_neuron`` each block and its ``else`` arms count
+8,192 and the conditional of line 110 counts zero. A small
+Verilator 5.052 case with a function whose ``if`` arm is a ``return``
+shows the same thing. The arm's own counter stays at zero while the
+``else`` count and the results show that it is taken. So the three
+branches stay uncovered in ``make coverage`` until the tool or the code
+changes, and no waiver has been written for them. This was
+measured with ``make tb-top_saturation`` and ``make tb-top_neuron`` on one
+coverage build, not with a whole ``make test``.
 
 The five units that were below 90% on the unit testbenches alone now give
 100% of their lines and branches: ``esn_fifo_ram``, ``esn_dma``,

@@ -20,6 +20,9 @@
      pruned       output blocks left without mask entries, bit b for block b (0)
      wdensity     probability that each of the two slots of a 2:4 group is valid (1.0)
      wmin, wmax   weight range (-64, 64)
+     alternate    1: input lanes 8 to 15 of every block take the mirrored weight range
+                  (-1 - wmax to -1 - wmin), and in layer 0 lanes 0 to 7 spike only at even
+                  timesteps and lanes 8 to 15 only at odd ones, so that currents change sign (0)
      junk         set random lanes at or above cout in mask entries (0)
      extpad       probability of 1 to 3 trailing EXT codewords after a channel's last spike (0)
      edge         probability that a channel row holds one spike on its last column (0)
@@ -45,7 +48,10 @@
                             holds as a next-layer error. The model does not see it, so @err
                             must stop the chain in an earlier layer.
      @malformed=KIND[:N]    corrupt N (1) input rows of layer 0. KIND is len0, lenbig, offlow,
-                            offend, overlap, count, short or column. The key may repeat.
+                            offend, overlap, count, short, column or countspan. The key may
+                            repeat. A countspan row y keeps only a header with a count above
+                            W_in, row y+1's packet starts on the next beat, and row y's length
+                            covers it (up to L_max).
      @desc=KIND[:L]         corrupt the descriptor of layer L (0): height, width, cin, cout,
                             kernel, stride, pad, timesteps, inw, outw, thresh, shape, nopad, align,
                             next
@@ -95,10 +101,10 @@ static int rng_range(rng *random, int low, int high) {
 /* Spec */
 
 enum { MALFORMED_LEN0, MALFORMED_LENBIG, MALFORMED_OFFLOW, MALFORMED_OFFEND, MALFORMED_OVERLAP,
-       MALFORMED_COUNT, MALFORMED_SHORT, MALFORMED_COLUMN, MALFORMED_KINDS };
+       MALFORMED_COUNT, MALFORMED_SHORT, MALFORMED_COLUMN, MALFORMED_COUNTSPAN, MALFORMED_KINDS };
 
 static const char *const malformed_names[MALFORMED_KINDS] = {
-    "len0", "lenbig", "offlow", "offend", "overlap", "count", "short", "column"};
+    "len0", "lenbig", "offlow", "offend", "overlap", "count", "short", "column", "countspan"};
 
 enum { DESC_HEIGHT, DESC_WIDTH, DESC_CIN, DESC_COUT, DESC_KERNEL, DESC_STRIDE, DESC_PAD,
        DESC_TIMESTEPS, DESC_INW, DESC_OUTW, DESC_THRESH, DESC_SHAPE, DESC_NOPAD, DESC_ALIGN, DESC_NEXT,
@@ -116,6 +122,7 @@ typedef struct {
   uint32_t in_code_width, out_code_width, leak, threshold;
   uint32_t reset_subtract, write_membranes, classifier;
   uint32_t pruned_blocks;
+  uint32_t alternate;
   double density, later_density, retain, position_retain, weight_density, ext_pad, edge, slack;
   int weight_min, weight_max;
   int junk_lanes;
@@ -211,7 +218,7 @@ static int parse_layer_key(layer_spec *layer, const char *key, const char *value
                  {"leak", &layer->leak, 0},               {"thr", &layer->threshold, 0},
                  {"mem", &layer->write_membranes, 0},     {"cls", &layer->classifier, 0},
                  {"pruned", &layer->pruned_blocks, 0},    {"rowentries", &layer->row_entries, 0},
-                 {"present", &layer->present, 0}};
+                 {"present", &layer->present, 0},         {"alternate", &layer->alternate, 0}};
   struct {
     const char *name;
     double *field;
@@ -447,7 +454,8 @@ static int settle_layers(scenario_spec *spec) {
         layer->timesteps > 32 || layer->in_code_width < 3 || layer->in_code_width > 8 ||
         layer->out_code_width < 3 || layer->out_code_width > 8 || layer->leak > 255 ||
         layer->threshold < 1 || layer->threshold > 32767 || layer->reset_subtract > 1 ||
-        layer->write_membranes > 1 || layer->classifier > 1 || layer->weight_min > layer->weight_max ||
+        layer->write_membranes > 1 || layer->classifier > 1 || layer->alternate > 1 ||
+        layer->weight_min > layer->weight_max ||
         layer->present > 0xFFFFu || !present_fits(layer->present)) {
       printf("esn_scenario: layer %u is outside the legal ranges\n", index);
       return -1;
@@ -512,7 +520,8 @@ static int pick_targets(builder *build, const scenario_spec *spec, const layer_s
   for (int kind = 0; kind < MALFORMED_KINDS; kind++) {
     for (uint32_t repeat = 0; repeat < spec->malformed[kind]; repeat++) {
       int first = kind == MALFORMED_OVERLAP ? 1 : 0;
-      if (first > last_row || *count >= MAX_CORRUPTIONS) {
+      int last = kind == MALFORMED_COUNTSPAN ? last_row - 1 : last_row;
+      if (first > last || *count >= MAX_CORRUPTIONS) {
         printf("esn_scenario: no room for a %s row\n", malformed_names[kind]);
         return -1;
       }
@@ -522,13 +531,18 @@ static int pick_targets(builder *build, const scenario_spec *spec, const layer_s
       do {
         target.t = (int)rng_below(&build->random, layer->timesteps);
         target.block = (int)rng_below(&build->random, blocks);
-        target.row = rng_range(&build->random, first, last_row);
+        target.row = rng_range(&build->random, first, last);
         target.kind = kind;
         unique = 1;
-        for (uint32_t index = 0; index < *count; index++)
-          if (targets[index].t == target.t && targets[index].block == target.block &&
-              targets[index].row == target.row)
-            unique = 0;
+        /* A countspan row is picked last and keeps its own row and the next one to itself */
+        for (uint32_t index = 0; index < *count; index++) {
+          int row = targets[index].row;
+          int taken = row == target.row;
+          if (kind == MALFORMED_COUNTSPAN)
+            taken = taken || row == target.row + 1 ||
+                    (targets[index].kind == MALFORMED_COUNTSPAN && row + 1 == target.row);
+          if (targets[index].t == target.t && targets[index].block == target.block && taken) unique = 0;
+        }
       } while (!unique && ++tries < 1000u);
       targets[(*count)++] = target;
     }
@@ -598,15 +612,16 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
 
         for (uint32_t channel = 0; channel < LANES; channel++) {
           uint32_t spikes = 0;
-          if (channel < live && (int)channel == layer->lone_channel) {
+          int spiking = channel < live && !(layer->alternate && (channel >= LANES / 2u) != (t & 1u));
+          if (spiking && (int)channel == layer->lone_channel) {
             if (row == layer->lone_row) columns[spikes++] = rng_below(&build->random, layer->width);
-          } else if (channel < live && (int)channel == layer->fill_channel) {
+          } else if (spiking && (int)channel == layer->fill_channel) {
             for (uint32_t column = 0; column < layer->width; column++)
               if (rng_chance(&build->random, 0.5)) columns[spikes++] = column;
             if (!spikes) columns[spikes++] = rng_below(&build->random, layer->width);
-          } else if (channel < live && rng_chance(&build->random, layer->edge))
+          } else if (spiking && rng_chance(&build->random, layer->edge))
             columns[spikes++] = layer->width - 1u;
-          else if (channel < live)
+          else if (spiking)
             for (uint32_t column = 0; column < layer->width; column++)
               if (rng_chance(&build->random, density)) columns[spikes++] = column;
           if (kind == MALFORMED_COLUMN && channel == column_channel)
@@ -628,11 +643,17 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
         }
 
         uint32_t length = 1u + (bit + 127u) / 128u;
+        int spanned = row > 0 &&
+                      target_kind(targets, target_count, t, block, row - 1u) == MALFORMED_COUNTSPAN;
+        if (kind == MALFORMED_COUNTSPAN) {
+          packet[count_channel] = (uint8_t)(layer->width + 1u + rng_below(&build->random, 3));
+          length = 1;
+        }
         needed[row] = length;
         uint32_t budget = dir_beats + (row + 1u) * bound;
-        if (rng_chance(&build->random, layer->slack)) {
+        if (kind != MALFORMED_COUNTSPAN && rng_chance(&build->random, layer->slack)) {
           uint32_t skip = rng_below(&build->random, 3);
-          if (offset + skip + length <= budget) offset += skip;
+          if (!spanned && offset + skip + length <= budget) offset += skip;
           uint32_t spare = 1u + rng_below(&build->random, 2);
           for (; spare && length < bound && offset + length < budget; spare--, length++)
             for (uint32_t byte = 0; byte < BEAT; byte++)
@@ -656,6 +677,10 @@ static void write_input(builder *build, const layer_spec *layer, const esn_descr
             start = dir_beats + layer->height * bound - length + 1u + rng_below(&build->random, 16);
             break;
           case MALFORMED_OVERLAP: start = entries[row - 1u] & 0xFFFFFFu; break;
+          case MALFORMED_COUNTSPAN:
+            length = 1u + (entries[row + 1u] >> 24);
+            if (length > bound) length = bound;
+            break;
           case MALFORMED_SHORT:
             if (needed[row] > 1u) length = needed[row] - 1u;
             else esn_image_write8(build->image, header + rng_below(&build->random, LANES), 1);
@@ -725,10 +750,12 @@ static void write_weights(builder *build, const layer_spec *layer, uint32_t base
     for (uint32_t byte = 0; byte < 4u; byte++) data[byte] = (uint8_t)(header >> (8u * byte));
     for (uint32_t column = 0; column < 8u; column++) {
       int valid = (header >> (6u * (column >> 1) + 3u * (column & 1u) + 2u)) & 1u;
-      for (uint32_t lane = 0; lane < LANES; lane++)
+      int mirrored = layer->alternate && column >= 4u;
+      for (uint32_t lane = 0; lane < LANES; lane++) {
+        int weight = valid ? rng_range(&build->random, layer->weight_min, layer->weight_max) : 0;
         data[BEAT * (1u + column) + lane] =
-            valid ? (uint8_t)rng_range(&build->random, layer->weight_min, layer->weight_max)
-                  : (uint8_t)rng_next(&build->random);
+            valid ? (uint8_t)(mirrored ? -1 - weight : weight) : (uint8_t)rng_next(&build->random);
+      }
     }
     esn_image_write(build->image, base + block * ESN_WEIGHT_BLOCK_BYTES, data, sizeof data);
   }
