@@ -1060,6 +1060,35 @@ shows 0.58 pF. A flop in the core that drives such a pin, or a gate that drives
 the write mask of a large RAM of the core directly, therefore shows the full
 slew of that load.
 
+The reset is the exception that the timing step buffers itself. Below the
+tops ``rst_ni`` is the output of ``u_sync_reset.sync_q[1]``, so
+``syn/constraint.sdc`` gives it the input delays of every other input in every
+block but ``esn_mem`` and ``esn_sensor``. It tells a top by ``DESIGN_NAME``,
+which every OpenROAD step reads the SDC with (Yosys takes only the clock
+period from it). A top's ``rst_ni`` port drives only the synchronizer's two
+flops and has a false path, and ``syn/timing.tcl`` fails if the port reaches
+any other pin. OpenSTA puts the recovery and removal checks in a path group of
+their own (``asynchronous``), which the script reports on separate lines and
+leaves out of the setup and hold figures. Before the sizing the script splits
+every net that drives the reset or set pins of ``DFFASRHQNx1`` flops into a
+tree of ``BUFx4`` cells with at most 16 loads each, leaving tie nets alone,
+and a unit's reset port first gets a buffer, because a net driven by an ideal
+port has no delay at all. In ``esn_group`` the tree has 592 buffers in four
+levels and the worst recovery path spends 196 ps from the port to the flop.
+The resizer's own pre-placement buffering (``repair_design -pre_placement``)
+also builds such a tree, but it buffers every other net of large fanout by
+gain as well. In the group that put buffers on the accumulator's critical
+paths and cost 179 ps of setup slack, so it is not used.
+
+The group's model has no arc called recovery or removal. The model writer
+turns them into a rising setup arc and a rising hold arc of ``rst_ni`` against
+``clk_i``, which include the group's tree, for example 193 ps and -120 ps at
+WC. With the boundary's input delays these give back the group's own worst
+recovery slack (+1,071 ps) and removal slack (+33 ps). In a whole-top run the
+paths from ``sync_q[1]`` into the four groups' ``rst_ni`` pins therefore fall
+in the clock's path group and count in its setup and hold figures, and the
+script reports them on a line of their own as well.
+
 The flow refuses an array over 4,096 bits that is not a RAM wrapper. Two
 arrays exceed that and are not RAMs: the S-Buffer loader's double buffer of
 run state (2 x 2,592 bits) and the ring's per-bank write queues (8 x 552

@@ -1,4 +1,4 @@
-# Cells, macros and worst setup paths of one synthesized block at the slow corner
+# Cells, macros, worst setup paths and reset release of one synthesized block
 source $::env(SCRIPTS_DIR)/load.tcl
 
 proc fail {message} {
@@ -40,7 +40,8 @@ if {$top_level} {
       fail "the reset port drives $load_name outside the reset synchronizer"
     }
   }
-  puts "synth $::env(DESIGN_NAME): reset port drives [llength $reset_loads] pins, all in u_sync_reset"
+  puts "synth $::env(DESIGN_NAME): reset port drives [llength $reset_loads] pins,\
+    all in u_sync_reset"
 }
 
 # Cell and macro counts of a synthesis report
@@ -267,7 +268,7 @@ proc report_block_release {check path_delay scene} {
   }
 }
 
-# Hold at the fast corner, for information only, because the clock is still ideal
+# Hold and removal at the fast corner, for information only, because the clock is still ideal
 if {$hold_check} {
   sta::redirect_string_begin
   report_checks -path_delay min -scenes BC -path_group $check_groups -group_path_count 1 \

@@ -198,9 +198,10 @@ by cycle is in `doc/microarchitecture.rst`.
 `make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
 OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
 paths at the slow corner (WC) for one 533 MHz clock, followed by the failing
-endpoints grouped by start and end register and the worst hold slack at the
-fast corner (BC). `make synth-<module>` runs one module, for example
-`make synth-esn_mem` for the whole design. A group and the tops are
+endpoints grouped by start and end register, the worst hold slack at the fast
+corner (BC) and the recovery and removal slack of the reset's release.
+`make synth-<module>` runs one module, for example `make synth-esn_mem` for
+the whole design. A group and the tops are
 synthesized hierarchically, with each unit and parameter set mapped once, and
 timed flat. The group and SPU numbers are input ports tied at the
 instantiation, so the eight SPUs and the four groups share one module each.
@@ -210,8 +211,10 @@ with `esn_group` as a black box, and `syn/assemble.py` fills it with the group
 module of the `esn_mem` netlist before timing. `syn/` holds the flow
 configuration, the constraints and the report scripts. The slack is taken
 after synthesis with the drivers sized as the floorplan step would size them,
-and with no wires. `make pnr-<block>` takes one block from floorplan to the
-final stage and prints its area, utilization, cells, macros, setup and hold
+and with no wires. The resizer inserts no buffers before placement, so the
+timing step first builds a buffer tree of fanout 16 on every net that drives
+asynchronous reset or set pins. `make pnr-<block>` takes one block from
+floorplan to the final stage and prints its area, utilization, cells, macros, setup and hold
 slack at both corners and routing violations (`syn/pnr_report.py`).
 
 `make timing-esn_mem` and `make timing-esn_sensor` time a whole top. The group
@@ -223,6 +226,23 @@ group's models in place of the four instances, so every path between the
 core's units and the groups is timed through the groups' boundary arcs. The
 group's own report and the top's report together cover the whole design.
 
+The block has one reset. `esn_sync_reset` in each top releases it on the
+second clock edge, and its last flop (`u_sync_reset.sync_q[1]`) drives the
+asynchronous reset or set pin of every control flop below the top. Below the
+tops `rst_ni` is therefore an input like any other, with the same input
+delays, and every timing run checks recovery at WC and removal at BC at those
+pins. Only a top's own `rst_ni` port is not timed, because it reaches nothing
+but the two synchronizer flops, and the timing step fails if it reaches
+anything else. OpenSTA's model writer turns the group's recovery and removal
+checks, with the group's own reset tree, into a rising setup arc and a rising
+hold arc of its `rst_ni` pin. A whole-top run thus times the path from
+`sync_q[1]` through the top's tree into each group against the group's worst
+flop, and reports it on a line of its own besides its setup and hold figures.
+Like every figure before layout, the release is timed with an ideal clock and
+no wires, and removal, like hold, is for information only until the clock
+tree exists. The model's arcs are single values that do not depend on the
+slew at the pin, and the trees are the timing step's, not the layout's.
+
 | Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
 |---|---|---|---|---|
 | `esn_spu` | 328,123 | 156 | -93 ps, TNS -11,970 ps over 251 endpoints (hold -80 ps at BC) | `make synth-esn_spu` (1 h 2 min, 1.8 GB), before the decoder's head valid flops |
@@ -230,12 +250,31 @@ group's own report and the top's report together cover the whole design.
 | `esn_gap_decoder` | 11,532 | 2 | +440 ps (hold -80 ps at BC) | `make synth-esn_gap_decoder` |
 | `esn_neuron` | 32,530 | 16 | +47 ps (hold -80 ps at BC) | `make synth-esn_neuron` |
 | `esn_accum` | 153,560 | 128 | +70 ps (hold -33 ps at BC) | `make synth-esn_accum` |
-| `esn_commit` | 25,200 | 4 | +822 ps (hold -80 ps at BC) | `make synth-esn_commit` |
+| `esn_commit` | 25,124 | 4 | +822 ps (hold -80 ps at BC) | `make synth-esn_commit` |
 | `esn_gap_encoder` | 69,989 | 0 | +1 ps | `make synth-esn_gap_encoder` |
 | `esn_binner` | 50,950 | 8 | +147 ps | `make synth-esn_binner` |
-| `esn_group` | 805,800 | 332 | +80 ps (hold -80 ps at BC) | `make timing-model-esn_group` (43 min) |
-| `esn_mem` | 3,444,765 | 1,388 | +202 ps (hold -52 ps at BC) | `make timing-esn_mem`, the group by its model (1 h 7 min with the group's run, 4.1 GB) |
-| `esn_sensor` | 3,506,297 | 1,396 | -3,759 ps, TNS -245,751 ps over 334 endpoints (hold -52 ps at BC) | `make timing-esn_sensor`, the group by its model (20 min, 1.8 GB), before the RAM masks were tied |
+| `esn_group` | 811,821 | 332 | -88 ps, TNS -14,280 ps over 382 endpoints, all in the accumulator (hold -80 ps at BC) | `make timing-model-esn_group` (15 min, 4.4 GB) |
+| `esn_mem` | 3,467,932 | 1,388 | +203 ps (hold -52 ps at BC) | `make timing-esn_mem`, the group by its model (6 min after the group's run, 1.6 GB) |
+| `esn_sensor` | 3,521,037 | 1,396 | +138 ps (hold -52 ps at BC) | `make timing-esn_sensor`, the group by its model (22 min with the group's run, 4.4 GB) |
+
+The `esn_commit`, `esn_group`, `esn_mem` and `esn_sensor` rows come from the
+current design with the reset timed. The other rows were measured before the
+reset was timed and were not rerun. The whole-top figures cover the top's own
+paths and the paths into and out of the groups, so a top meets 533 MHz only
+when the group's row does as well.
+
+| Block | Recovery slack (WC) | Removal slack (BC) | Measured by |
+|---|---|---|---|
+| `esn_group` | +1,071 ps, 0 of 8,856 endpoints at or below 0 ps | +33 ps, 0 of 8,856 | `make timing-model-esn_group` |
+| `esn_mem` | +1,556 ps, 0 of 6,106 endpoints, and +1,373 ps at the four groups' `rst_ni` | +50 ps, 0 of 6,106, and +128 ps at the groups' `rst_ni` | `make timing-esn_mem` |
+| `esn_sensor` | +1,556 ps, 0 of 7,608 endpoints, and +1,363 ps at the four groups' `rst_ni` | +54 ps, 0 of 7,608, and +132 ps at the groups' `rst_ni` | `make timing-esn_sensor` |
+| `esn_commit` | +1,185 ps, 0 of 28 endpoints | -6 ps, 28 of 28 | `make synth-esn_commit` |
+
+A top's path into a group's `rst_ni` ends at the model's arcs, which hold the
+group's worst internal recovery and removal requirement (193 ps and -120 ps at
+WC, 97 ps and -63 ps at BC). A unit's removal slack is taken from its port's
+minimum input delay of 20 ps, which counts from the ideal clock edge, as its
+hold slack is. In the tops the release comes from `sync_q[1]` itself.
 
 The group's failing endpoints were on the loop from a decoder's stream FIFO
 through the launch back to its pop (`out_count_q` to `out_q`). A group is
@@ -248,8 +287,9 @@ or launch endpoint, and the loop has +264 ps. In the flat `make synth-esn_spu`
 run, the fetch walker's kept row table has +862 ps on its worst path. A RAM
 macro column that holds one slice is written whole, so its write mask pins
 are now tied high and its write enable drives one pin per macro instead of
-65. With both changes the group meets 533 MHz at WC with +80 ps
-(`make timing-model-esn_group`, 805,800 cells against 808,410 before).
+65. With both changes the group has no failing endpoint on the loop or on
+the mask nets, and its only failing endpoints are in the accumulator (see the
+known issues).
 
 The top runs failed at heavily loaded nets that nothing buffers before
 placement, because the resizer only resizes cells there. The weight
@@ -257,17 +297,18 @@ fetcher's `wfetch_spu_write_valid_o` drove the write mask of every W-Buffer
 RAM tile of a group, 3.2 pF in the group's model (-3,759 ps), and the DMA's
 read valid drove the M-Buffer beat RAM's write masks (-1,386 ps). With the
 write masks of single-slice RAM columns tied high, `make timing-esn_mem`
-has no failing path (+202 ps). The weight fetcher's filling bits, the
+has no failing path of its own (+203 ps). The weight fetcher's filling bits, the
 S-Buffer loader's header check, the APB write decode and the sequencer's
-clear and flush also come from flops of their own now. `esn_sensor` was last
-timed before the masks were tied, and besides the two mask nets it failed
-from the APB enable into the binner's counters (-158 ps over 5 endpoints).
+clear and flush also come from flops of their own now. Besides the two mask
+nets `esn_sensor` failed from the APB enable into the binner's counters
+(-158 ps over 5 endpoints).
 That path ran from an APB `START` in its pready cycle through the binner's
 start pulse into the carry chain of `BIN_STARTS`. The counter now takes its
 step from a flop, and the binner decodes its writes from the flopped write
 word. In `make synth-esn_binner` the start pulse's worst endpoint then has
 +1,147 ps (+208 ps before, both with the 30% input delay at the binner's
-port), but the top has not been timed again.
+port), and `make timing-esn_sensor` has no failing path of its own (+138 ps,
+from the APB enable into the binner's result staging).
 
 The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
 its 585 failing endpoints were in the fetch unit. The row dispatcher picked
@@ -298,8 +339,9 @@ the fire stage is the worst path left.
 | Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (1,600 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_neuron` at 95.0% of branches. Two ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count`, which Verilator 5.052 does not count because they end in `return`. The test plan gives the reason for every other line and branch left. Three of them are reachable and not reached: the neuron unit's membrane saturation, for a psum or a membrane plus psum beyond the 16-bit range. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
 | What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 286 s with `JOBS=3` on a loaded machine). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
-| `esn_sensor` fails timing at 533 MHz | `make timing-esn_sensor` gave -3,759 ps at WC, TNS -245,751 ps over 334 endpoints, on the design before the RAM write masks were tied. Two of its three failing groups are the RAM mask nets that `make timing-esn_mem` (+202 ps) and `make timing-model-esn_group` (+80 ps) now pass. The third, from the APB enable through the register block's `START` decode into the carry chain of the binner's `BIN_STARTS` counter (-158 ps over 5 endpoints), is cut by a flop on the counter's step, but the top has not been timed again. Hold at BC is for information only, since the clock is ideal until the layout. |
-| `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable, and the group run mapped unit by unit passes (+80 ps), but the flat `make synth-esn_spu` was not repeated on the final RTL. |
+| `esn_group` fails timing at 533 MHz | `make timing-model-esn_group` gives -88 ps at WC, TNS -14,280 ps over 382 endpoints, all in the accumulator: from its issue queue (`u_issue.queue_q`) into the lane RAM read data (-88 ps over 128 endpoints), into the queue itself (-58 ps over 240) and into `head_sub_bank` (-24 ps over 14). The accumulator's sources are those of a group run that passed with +80 ps (805,800 cells against 811,821 now), and the only source of the group that changed since is the neuron unit, whose saturation functions were rewritten with one return each. `esn_mem` (+203 ps) and `esn_sensor` (+138 ps) have no failing path of their own, but they take the group by this model and so fail with it. Hold at BC is for information only, since the clock is ideal until the layout. |
+| `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable. The group, mapped unit by unit, fails again on these paths (see `esn_group` above), and the flat `make synth-esn_spu` was not repeated on the final RTL. |
+| The reset's release is timed before layout only | Recovery and removal are checked with an ideal clock, without wires and on the reset trees that the timing step builds (`BUFx4` cells with 16 loads each), not on those of a layout, and no layout of a group or a top was run. The group model's arcs at `rst_ni` are single values for any slew at the pin. Of the unit rows of the timing table only `esn_commit` was rerun with the reset timed. Its removal slack is -6 ps at BC at all 28 endpoints, from the 20 ps minimum input delay at its port, and like its hold slack it is for information only until the clock tree exists. |
 | `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. A third run at 25% with detailed placement free to move a cell across the whole core (`syn/hold_repair.tcl`) passed clock tree synthesis with 23,444 hold buffers for 1,262 endpoints, but global routing did not converge: after 84 iterations in 70 minutes, with the router turning off the clock nets' routing rules one net at a time, it still had overflow and was stopped. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
 | `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, on a machine that also ran one synthesis, `.ci/run` took 54 min 1 s: `make lint elab` 223 s, `make test` with coverage 1,600 s, `make mutants-ci` 1,363 s and `make formal` 55 s (fourteen tasks proved or covered). Everything passed except one `mutants-ci` row, m40, whose line was gone after the register block's writes moved to a flopped word. That row left the table, and the twelve rows drawn in its place were each run with `make mutants MUTANTS=...`. After that run only the mutant table and script, the prefetch and sequencer testbenches, the watchdog values, the synthesis-only RAM macro mask and the documents changed. The 42 tests whose watchdogs changed were rerun with the new values on that run's binaries and all passed, and the two unit testbenches passed `make unit-seq` and `make unit-prefetch`. The whole `.ci/run` was not repeated. |
 | Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.035 of the peak (20,417 cycles) and at 95% 0.174 (20,482 cycles), from `make test-sparsity` on the row walker change before the timing changes were merged. Pair changes take 32% of SPU cycles at 99% and the S-Buffer read port bounds them (about 21 read cycles per pair). SPU utilization fell from 0.697 to 0.637 at 95% and from 0.587 to 0.488 at 99%, because the same work now takes fewer busy cycles and the SPUs wait for window items instead. |
