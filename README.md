@@ -201,9 +201,8 @@ paths at the slow corner (WC) for one 533 MHz clock, followed by the failing
 endpoints grouped by start and end register, the worst hold slack at the fast
 corner (BC) and the recovery and removal slack of the reset's release.
 `make synth-<module>` runs one module, for example `make synth-esn_mem` for
-the whole design. A group and the tops are
-synthesized hierarchically, with each unit and parameter set mapped once, and
-timed flat. The group and SPU numbers are input ports tied at the
+the whole design. A group and the tops are synthesized hierarchically, with
+each unit and parameter set mapped once, and timed flat. The group and SPU numbers are input ports tied at the
 instantiation, so the eight SPUs and the four groups share one module each.
 The binner's modules and `esn_sensor` are read with `rtl/esn_sensor.f` in
 place of `rtl/esn_mem.f`. `make synth-esn_sensor` synthesizes the sensor top
@@ -214,8 +213,9 @@ after synthesis with the drivers sized as the floorplan step would size them,
 and with no wires. The resizer inserts no buffers before placement, so the
 timing step first builds a buffer tree of fanout 16 on every net that drives
 asynchronous reset or set pins. `make pnr-<block>` takes one block from
-floorplan to the final stage and prints its area, utilization, cells, macros, setup and hold
-slack at both corners and routing violations (`syn/pnr_report.py`).
+floorplan to the final stage and prints its area, utilization, cells, macros,
+setup and hold slack at both corners and routing violations
+(`syn/pnr_report.py`).
 
 `make timing-esn_mem` and `make timing-esn_sensor` time a whole top. The group
 is synthesized and timed on its own (`make timing-model-esn_group`), and its
@@ -254,7 +254,7 @@ slew at the pin, and the trees are the timing step's, not the layout's.
 | `esn_gap_encoder` | 69,989 | 0 | +1 ps | `make synth-esn_gap_encoder` |
 | `esn_binner` | 50,950 | 8 | +147 ps | `make synth-esn_binner` |
 | `esn_group` | 811,821 | 332 | -88 ps, TNS -14,280 ps over 382 endpoints, all in the accumulator (hold -80 ps at BC) | `make timing-model-esn_group` (15 min, 4.4 GB) |
-| `esn_mem` | 3,467,932 | 1,388 | +203 ps (hold -52 ps at BC) | `make timing-esn_mem`, the group by its model (6 min after the group's run, 1.6 GB) |
+| `esn_mem` | 3,467,932 | 1,388 | +203 ps (hold -52 ps at BC) | `make timing-esn_mem`, the group by its model (6 min with the group's model up to date, 1.6 GB) |
 | `esn_sensor` | 3,521,037 | 1,396 | +138 ps (hold -52 ps at BC) | `make timing-esn_sensor`, the group by its model (22 min with the group's run, 4.4 GB) |
 
 The `esn_commit`, `esn_group`, `esn_mem` and `esn_sensor` rows come from the
@@ -339,7 +339,7 @@ the fire stage is the worst path left.
 | Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (1,600 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_neuron` at 95.0% of branches. Two ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count`, which Verilator 5.052 does not count because they end in `return`. The test plan gives the reason for every other line and branch left. Three of them are reachable and not reached: the neuron unit's membrane saturation, for a psum or a membrane plus psum beyond the 16-bit range. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
 | What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 286 s with `JOBS=3` on a loaded machine). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
-| `esn_group` fails timing at 533 MHz | `make timing-model-esn_group` gives -88 ps at WC, TNS -14,280 ps over 382 endpoints, all in the accumulator: from its issue queue (`u_issue.queue_q`) into the lane RAM read data (-88 ps over 128 endpoints), into the queue itself (-58 ps over 240) and into `head_sub_bank` (-24 ps over 14). The accumulator's sources are those of a group run that passed with +80 ps (805,800 cells against 811,821 now), and the only source of the group that changed since is the neuron unit, whose saturation functions were rewritten with one return each. `esn_mem` (+203 ps) and `esn_sensor` (+138 ps) have no failing path of their own, but they take the group by this model and so fail with it. Hold at BC is for information only, since the clock is ideal until the layout. |
+| `esn_group` fails timing at 533 MHz | `make timing-model-esn_group` gives -88 ps at WC, TNS -14,280 ps over 382 endpoints, all in the accumulator: from its issue queue (`u_issue.queue_q`) into the lane RAM read data (-88 ps over 128 endpoints), into the queue itself (-58 ps over 240) and into `head_sub_bank` (-24 ps over 14). The same run on the design before the neuron unit's saturation functions were rewritten with one return each, the only change in the group's sources since, passes with +80 ps (805,800 cells). Modules whose sources did not change came out of that change with other cell counts (the accumulator 153,382 against 154,018, a gap decoder 13,889 against 13,330), so the mapping of each kept unit depends on the rest of the group, and the accumulator's issue queue paths have too little margin to absorb that. `esn_mem` (+203 ps) and `esn_sensor` (+138 ps) have no failing path of their own, but they take the group by this model and so fail with it. Hold at BC is for information only, since the clock is ideal until the layout. |
 | `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable. The group, mapped unit by unit, fails again on these paths (see `esn_group` above), and the flat `make synth-esn_spu` was not repeated on the final RTL. |
 | The reset's release is timed before layout only | Recovery and removal are checked with an ideal clock, without wires and on the reset trees that the timing step builds (`BUFx4` cells with 16 loads each), not on those of a layout, and no layout of a group or a top was run. The group model's arcs at `rst_ni` are single values for any slew at the pin. Of the unit rows of the timing table only `esn_commit` was rerun with the reset timed. Its removal slack is -6 ps at BC at all 28 endpoints, from the 20 ps minimum input delay at its port, and like its hold slack it is for information only until the clock tree exists. |
 | `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. A third run at 25% with detailed placement free to move a cell across the whole core (`syn/hold_repair.tcl`) passed clock tree synthesis with 23,444 hold buffers for 1,262 endpoints, but global routing did not converge: after 84 iterations in 70 minutes, with the router turning off the clock nets' routing rules one net at a time, it still had overflow and was stopped. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
