@@ -7,7 +7,7 @@ cases through it and reported faults they could show. A second reading of
 the plan added cases S1 to S6, a reading of the closure changes added C1 to
 C6, and a reading of a withdrawn plan to count the four-weight limit per lane
 added D1 to D3. A reading of the landed design, its runs and its known
-issues added E1 to E8. The table keeps each case that held, the fix
+issues added E1 to E10. The table keeps each case that held, the fix
 that was made and the test or run that covers it. Tests named ``top_*`` and
 ``perf_*`` are in ``make test-top`` unless marked as in ``make
 test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
@@ -405,3 +405,29 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
      - ``top_next_desc_prefetch`` (eight chains with an R stall from the
        middle layer's directory read, one read of every descriptor
        required); ``esn_core_chk`` in every top-level simulation
+   * - E9
+     - The synchronized reset's release reached about 41,600 flops of
+       ``esn_mem`` untimed. The constraints cut ``rst_ni`` in every block,
+       although below the tops it is the synchronizer's output, and every
+       timing run had recovery and removal checks off, so a reset tree
+       slower than a cycle passed every check.
+     - high
+     - Below the tops ``rst_ni`` is timed like any data input. Every timing
+       run checks recovery and removal, on a reset tree that the timing
+       step builds, and the group's model carries the arcs of its
+       ``rst_ni`` pin. Only a top's own reset port keeps its false path,
+       and the timing step fails unless that port reaches the synchronizer
+       alone.
+     - ``make timing-model-esn_group``, ``make timing-esn_mem``, ``make
+       timing-esn_sensor`` (recovery and removal slack in the README)
+   * - E10
+     - No run checked that the synthesized netlist leaves reset with its
+       control outputs known. Run from X, ``m_axi_wlast_o`` stayed unknown
+       after reset while ``m_axi_wvalid_o`` was low, because it compared
+       the W beat count with the head of a burst length queue whose entries
+       have no reset.
+     - medium
+     - ``m_axi_wlast_o`` is gated by ``m_axi_wvalid_o``.
+     - ``make gls-esn_group``, ``make gls-core-esn_mem``, ``make
+       gls-core-esn_sensor`` (outside the test command; the whole tops do
+       not fit the machine's memory, README known issues)
