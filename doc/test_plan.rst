@@ -1823,10 +1823,9 @@ Cost and results
 ~~~~~~~~~~~~~~~~
 
 In ``.ci/run`` on a clean clone with an empty home directory (8 cores,
-``JOBS=8``), ``make test`` with line and branch coverage took 1,600 s,
-against 1,136 s without coverage in the earlier CI run. It merged 112 data
-files and passed all 56 units. The two instrumented top-level builds ran
-side by side in it.
+``JOBS=8``), ``make test`` with line and branch coverage took 1,046 s
+while the machine also ran a synthesis. It merged 115 data files and passed
+all 56 units. The two instrumented top-level builds ran side by side in it.
 
 Earlier single runs with ``JOBS=2`` on a shared machine at a load average of
 9 to 11 give the cost per build. ``make sensor-build`` took 18 min 4 s with
@@ -1868,38 +1867,29 @@ Unit                        Line %  Branch %  Left uncovered and why
                                               queue takes a push only with room for all of
                                               its entries, so the guard never fails
 ``esn_membrane_writer``     97.0    100       line 168, the ``default`` arm of the state decode
-``esn_neuron``              99.2    95.0      line 530, the ``default`` arm of the count state
-                                              decode. Branches 101, 102 and 109, membrane
-                                              saturation: a psum beyond the 16-bit membrane
-                                              range (101, 102) or a membrane plus psum that
-                                              overflows it (109). ``top_saturation`` takes
-                                              them, but their counters stay at zero (see
-                                              below)
+``esn_neuron``              99.2    100       line 530, the ``default`` arm of the count state
+                                              decode. Lines 101, 102 and 109 are waived
+                                              (see below)
 ``esn_gap_writer``          98.6    100       line 205, the ``default`` arm of the state decode
 ``esn_gap_encoder``         98.7    100       line 156, the ``default`` arm of the state decode
 ``esn_binner_scan``         98.8    100       line 152, the ``default`` arm of the state decode
 ==========================  ======  ========  ===================================================
 
-No test reached the saturation branches of ``esn_neuron`` in that run, so
-we added ``top_saturation``. In a build with coverage its data file still
-gives zero for the ``if`` arms of branches 101, 102 and 109, although the
-arms around them show that they are taken. The block of lines 100 to 103
-was entered 45,248 times, and the ``else`` arm of line 101 counted 33,685
-and that of line 102 counted 28,847. That leaves 11,563 and 4,838 updates
-taken by the two ``if`` arms, which are exactly the model's counts of
-currents above 32,767 and below -32,768. The two arms of the conditional
-on line 110 inside branch 109 counted 8,955 and 4,512 against the model's
-8,945 and 4,508 membranes above and below the range. These are evaluations
-of combinational code, so the counts can differ a little from the count of
-neuron updates. In ``top_neuron`` each block and its ``else`` arms count
-8,192 and the conditional of line 110 counts zero. A small
-Verilator 5.052 case with a function whose ``if`` arm is a ``return``
-shows the same thing. The arm's own counter stays at zero while the
-``else`` count and the results show that it is taken. So the three
-branches stay uncovered in ``make coverage`` until the tool or the code
-changes, and no waiver has been written for them. This was
-measured with ``make tb-top_saturation`` and ``make tb-top_neuron`` on one
-coverage build, not with a whole ``make test``.
+The saturating arms of ``esn_neuron``'s ``sat16`` and ``sat_add16`` (lines
+101, 102 and 109) are run by ``top_saturation`` but never counted, so they
+are waived. Verilator 5.052 places the counter of an ``if`` arm in a
+function after the arm's ``return``, and the arm's own counter stays at
+zero while the ``else`` counts and the results show that it is taken. In a
+coverage build running ``make tb-top_saturation`` alone, the block of lines
+100 to 103 was entered 45,248 times and the ``else`` arms of lines 101 and
+102 counted 33,685 and 28,847. That leaves 11,563 and 4,838 updates for the
+two ``if`` arms, exactly the model's counts of currents above 32,767 and
+below -32,768. The two arms of the conditional on line 110 counted 8,955
+and 4,512 against the model's 8,945 and 4,508 membranes above and below the
+range (these are evaluations of combinational code, so the counts can differ
+a little from the count of neuron updates). The test runs with
+``+saturate=1``, which fails it unless the model counts each kind, and the
+RTL matches the model on every spike and membrane.
 
 The five units that were below 90% on the unit testbenches alone now give
 100% of their lines and branches: ``esn_fifo_ram``, ``esn_dma``,
