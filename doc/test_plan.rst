@@ -566,26 +566,23 @@ with what their logs show.
 Results
 ~~~~~~~
 
-The last runs of both lists, each with ``JOBS=2`` on a shared 8-core
-machine. ``make test-top`` ran under a load average of about 20, after a
-testbench build of 17 minutes, and ``make test-top-long`` ran on the merged
-design under a load average of 6 to 8, after a build of 4 minutes:
+``make test-top`` last ran in ``.ci/run`` with coverage (``JOBS=8``), and
+``make test-top-long`` with ``JOBS=2`` and ``COVERAGE=0`` under a load
+average of 6 to 8, after a build of 4 minutes:
 
 ======================  =====  ======  ===========  ======  ============
 Target                  Tests  Passed  Known fails  Failed  Wall-clock
 ======================  =====  ======  ===========  ======  ============
-``make test-top``       64     63      1            0       25 minutes
+``make test-top``       70     69      1            0       part of the
+                                                            1,046 s of
+                                                            ``make test``
 ``make test-top-long``  19     19      0            0       6.3 minutes
 ======================  =====  ======  ===========  ======  ============
 
-Both lists ran with the read check that fails reads outside every readable
-structure. ``make test-top`` then ran again with the structure read check
-and ``top_abort_desc_held`` (65 tests, 64 passed, ``perf_target`` the known
-failure, 38 minutes at a load average above 30), and ``top_err_desc_read``
-passed on its own after it. ``make test-top-long`` ran with the structure
-read check. The known failure is ``perf_target`` at 0.342 of the 512-add peak
-against the required 0.35. The eight tests added to ``make test-top`` for
-the header, the aimed aborts and resets, T from 9 to 31 and the short shape
+Both lists ran with the structure read check. The known failure is
+``perf_target`` at 0.342 of the 512-add peak against the required 0.35. In
+an earlier run of ``make test-top`` with ``JOBS=2``, the eight tests for the
+header, the aimed aborts and resets, T from 9 to 31 and the short shape
 matrices took 512 of the list's 2,787 seconds of test time (from the start
 of each log to its status file). The longest of them are
 ``top_abort_states`` (110 s, 217 aimed aborts) and ``top_reset_states``
@@ -593,9 +590,10 @@ of each log to its status file). The longest of them are
 
 The long list ran two tests at a time, so its 726 seconds of test time took
 6.3 minutes. A second run with the watchdogs below gave the same cycles for
-every test and took 6.4 minutes. A third run, on the merged design after the
-binner's APB timing change and the neuron's saturation rewrite, gave the
-same cycles again and took 6.1 minutes after a build of 4.9 minutes. Times
+every test and took 6.4 minutes. A third run, after the binner's APB timing
+change, gave the same cycles again and took 6.1 minutes after a build of 4.9
+minutes. The long lists have not run since ``m_axi_wlast_o`` was gated by
+``m_axi_wvalid_o``. Times
 are the simulator's own wall-clock from each log of the first run. In every
 run ``perf_target_w8`` reached 0.342 of the 512-add peak, ``perf_chain``
 spent 3,150 cycles between layer 0's last add and layer 1's first add, and
