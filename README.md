@@ -358,7 +358,7 @@ the fire stage is the worst path left.
 | Mutant m115 survives | m115 sets the present bits of a null job in the fetch unit's pair stage to all ones, and `unit-fetch` does not catch it. We believe it equivalent, because the fetch walker ends a null job at its start with an end-of-pair mask of all columns and never reads the job's present bits, but the job queue stores the changed bits, so the flop-matched proof of `make mutants` cannot show it. The two waivers the requirements allow are taken, so the row is outside `mutants-ci` until a proof or a test settles it. |
 | Some testbench checks are weaker than they look | The structure read check of both tops takes `LAYERS_DONE` and `ERR_CODE` at each chain end. It requires every descriptor, row pointer table, mask stream and present weight block of the layers done to be read in full. It also requires the field beats of the descriptor of a layer that stopped on its descriptor or its table, and for `MASK_TABLE` one broken entry of that layer's tables. It fails a beat past a structure's end, a table, mask or weight beat requested before every field beat of its descriptor, and any read of a layer that the outcome rules out. The interface fixes no read count, so how often each structure is read is printed and not checked (`make test-top` read each once per use, except the streamed layer of `top_maps_1x1`, whose weight blocks were read four times). Only `top_next_desc_prefetch` requires one read of every descriptor (`+read_once=desc`). The reserved descriptor beats, the absent weight columns and the other structures of the layer that stopped may be read or not. The masks behind a broken table are kept within their block's stride, which is the check's own bound, and the input regions are checked only against their allocated areas. Around a chain's end the abort tests accept either outcome within four cycles. A DMA error that meets the sequencer's report cycle is tested in `unit-seq` and asserted by the sequencer checker in every simulation, but no top-level test lands one there. |
 | Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (1,046 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_wfetch` at 97.9% of branches. Three ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count` and of the neuron unit's saturation functions, which Verilator 5.052 does not count because they end in `return`. `top_saturation` runs the saturation arms, and the test plan gives what shows it. The test plan gives the reason for every other line and branch left. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
-| What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 286 s with `JOBS=3` on a loaded machine). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
+| What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 31 s in `.ci/run` with `JOBS=8`). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
 | `esn_group` fails timing at 533 MHz | `make timing-model-esn_group` gives -88 ps at WC, TNS -14,280 ps over 382 endpoints, all in the accumulator: from its issue queue (`u_issue.queue_q`) into the lane RAM read data (-88 ps over 128 endpoints), into the queue itself (-58 ps over 240) and into `head_sub_bank` (-24 ps over 14). The same run on the design before the neuron unit's saturation functions were rewritten with one return each, the only change in the group's sources since, passes with +80 ps (805,800 cells). Modules whose sources did not change came out of that change with other cell counts (the accumulator 153,382 against 154,018, a gap decoder 13,889 against 13,330), so the mapping of each kept unit depends on the rest of the group, and the accumulator's issue queue paths have too little margin to absorb that. `esn_mem` (+203 ps) and `esn_sensor` (+138 ps) have no failing path of their own, but they take the group by this model and so fail with it. Hold at BC is for information only, since the clock is ideal until the layout. |
 | `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable. The group, mapped unit by unit, fails again on these paths (see `esn_group` above), and the flat `make synth-esn_spu` was not repeated on the final RTL. |
