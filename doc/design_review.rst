@@ -348,9 +348,10 @@ test-top-long``, and ``sensor_*`` tests are in ``make test-sensor``. Each
        place of its four instances. The core's clear, the DMA flush, the
        weight fetcher's filling clears, the S-Buffer header check and the
        APB write decode come from flops, and the write masks of a RAM
-       column that holds one slice are tied high. ``esn_mem`` then passes.
-       The path from the APB enable into the binner's counters in
-       ``esn_sensor`` is still open (README, known issues).
+       column that holds one slice are tied high. The binner counts its
+       chain starts from a flop and decodes its writes from the flopped
+       write word. The group passes on its own (+80 ps), and ``esn_mem``
+       (+203 ps) and ``esn_sensor`` (+138 ps) pass with its model.
      - ``make timing-model-esn_group``, ``make timing-esn_mem``, ``make
        timing-esn_sensor``
    * - E4

@@ -1028,8 +1028,9 @@ and ``pop_i`` reached the FIFO's entry selects through six more (about
 flops of their own, ``make synth-esn_spu SYNTH_HIERARCHICAL=1`` (the SPU
 mapped unit by unit, as in the group) has no failing endpoint in the decoder
 or the launch. The loop's worst path there, from a head entry (``out_q``) of
-one decoder through the launch to the entries of another, has +264 ps. The
-group run itself has not been repeated with this change.
+one decoder through the launch to the entries of another, has +264 ps, and
+``make timing-model-esn_group`` on this design has no failing endpoint
+(+80 ps, 805,800 cells).
 
 ``esn_sensor`` carries the same four groups as ``esn_mem``, so its run does
 not map them again. ``make synth-esn_sensor`` first brings the ``esn_mem``

@@ -274,15 +274,19 @@ slew at the pin, and the trees are the timing step's, not the layout's.
 | `esn_commit` | 25,124 | 4 | +822 ps (hold -80 ps at BC) | `make synth-esn_commit` |
 | `esn_gap_encoder` | 69,989 | 0 | +1 ps | `make synth-esn_gap_encoder` |
 | `esn_binner` | 50,950 | 8 | +147 ps | `make synth-esn_binner` |
-| `esn_group` | 811,821 | 332 | -88 ps, TNS -14,280 ps over 382 endpoints, all in the accumulator (hold -80 ps at BC) | `make timing-model-esn_group` (15 min, 4.4 GB) |
-| `esn_mem` | 3,467,932 | 1,388 | +203 ps (hold -52 ps at BC) | `make timing-esn_mem`, the group by its model (6 min with the group's model up to date, 1.6 GB) |
-| `esn_sensor` | 3,521,037 | 1,396 | +138 ps (hold -52 ps at BC) | `make timing-esn_sensor`, the group by its model (22 min with the group's run, 4.4 GB) |
+| `esn_group` | 805,800 | 332 | +80 ps (hold -80 ps at BC) | `make timing-model-esn_group` (22 min, 4.4 GB) |
+| `esn_mem` | 3,444,460 | 1,388 | +203 ps (hold -52 ps at BC) | `make timing-esn_mem`, the group by its model (8 min with the group's model up to date, 1.6 GB) |
+| `esn_sensor` | 3,496,872 | 1,396 | +138 ps (hold -52 ps at BC) | `make timing-esn_sensor`, the group by its model (8 min with the group's model up to date, 1.9 GB) |
 
 The `esn_commit`, `esn_group`, `esn_mem` and `esn_sensor` rows come from the
 current design with the reset timed. The other rows were measured before the
 reset was timed and were not rerun. The whole-top figures cover the top's own
 paths and the paths into and out of the groups, so a top meets 533 MHz only
-when the group's row does as well.
+when the group's row does as well, and all three do. The group's worst path
+runs from a layer setting input, which has 30% of the cycle as its input
+delay, into the encoder's block offset. In both tops it runs from the APB
+enable, into the register block's `LAYERS_DONE` in `esn_mem` and into the
+binner's result staging in `esn_sensor`.
 
 | Block | Recovery slack (WC) | Removal slack (BC) | Measured by |
 |---|---|---|---|
@@ -308,9 +312,8 @@ or launch endpoint, and the loop has +264 ps. In the flat `make synth-esn_spu`
 run, the fetch walker's kept row table has +862 ps on its worst path. A RAM
 macro column that holds one slice is written whole, so its write mask pins
 are now tied high and its write enable drives one pin per macro instead of
-65. With both changes the group has no failing endpoint on the loop or on
-the mask nets, and its only failing endpoints are in the accumulator (see the
-known issues).
+65. With both changes `make timing-model-esn_group` has no failing endpoint
+(+80 ps).
 
 The top runs failed at heavily loaded nets that nothing buffers before
 placement, because the resizer only resizes cells there. The weight
@@ -318,7 +321,7 @@ fetcher's `wfetch_spu_write_valid_o` drove the write mask of every W-Buffer
 RAM tile of a group, 3.2 pF in the group's model (-3,759 ps), and the DMA's
 read valid drove the M-Buffer beat RAM's write masks (-1,386 ps). With the
 write masks of single-slice RAM columns tied high, `make timing-esn_mem`
-has no failing path of its own (+203 ps). The weight fetcher's filling bits, the
+has no failing path (+203 ps). The weight fetcher's filling bits, the
 S-Buffer loader's header check, the APB write decode and the sequencer's
 clear and flush also come from flops of their own now. Besides the two mask
 nets `esn_sensor` failed from the APB enable into the binner's counters
@@ -328,8 +331,7 @@ start pulse into the carry chain of `BIN_STARTS`. The counter now takes its
 step from a flop, and the binner decodes its writes from the flopped write
 word. In `make synth-esn_binner` the start pulse's worst endpoint then has
 +1,147 ps (+208 ps before, both with the 30% input delay at the binner's
-port), and `make timing-esn_sensor` has no failing path of its own (+138 ps,
-from the APB enable into the binner's result staging).
+port), and `make timing-esn_sensor` has no failing path (+138 ps).
 
 The first `esn_spu` run on this design gave 375,030 cells and -119 ps. All of
 its 585 failing endpoints were in the fetch unit. The row dispatcher picked
@@ -359,8 +361,8 @@ the fire stage is the worst path left.
 | Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (1,600 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_neuron` at 95.0% of branches. Two ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count`, which Verilator 5.052 does not count because they end in `return`. The test plan gives the reason for every other line and branch left. Three of them are reachable and not reached: the neuron unit's membrane saturation, for a psum or a membrane plus psum beyond the 16-bit range. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
 | What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 286 s with `JOBS=3` on a loaded machine). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
-| `esn_group` fails timing at 533 MHz | `make timing-model-esn_group` gives -88 ps at WC, TNS -14,280 ps over 382 endpoints, all in the accumulator: from its issue queue (`u_issue.queue_q`) into the lane RAM read data (-88 ps over 128 endpoints), into the queue itself (-58 ps over 240) and into `head_sub_bank` (-24 ps over 14). The same run on the design before the neuron unit's saturation functions were rewritten with one return each, the only change in the group's sources since, passes with +80 ps (805,800 cells). Modules whose sources did not change came out of that change with other cell counts (the accumulator 153,382 against 154,018, a gap decoder 13,889 against 13,330), so the mapping of each kept unit depends on the rest of the group, and the accumulator's issue queue paths have too little margin to absorb that. `esn_mem` (+203 ps) and `esn_sensor` (+138 ps) have no failing path of their own, but they take the group by this model and so fail with it. Hold at BC is for information only, since the clock is ideal until the layout. |
-| `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable. The group, mapped unit by unit, fails again on these paths (see `esn_group` above), and the flat `make synth-esn_spu` was not repeated on the final RTL. |
+| The group's setup margin depends on how its units are mapped | `make timing-model-esn_group` passes with +80 ps at WC, on a path from a layer setting input into the encoder's block offset. A report of register-to-register paths only, on the sized netlist of that run (`syn/timing.tcl` with one more `report_checks`, not a make target), puts the worst internal paths in the accumulator, from its issue queue (`head_col_valid_q` and `queue_q` of `u_issue`) into the lane RAM read data, at +152 ps. Each unit is mapped on its own, but its mapping is not fixed by its own sources, because a change in one unit of the group can change the cell count and the paths of units whose sources did not change. The group's figures hold for this design only, and the group run must be repeated after any change to the group's sources before the top figures, which take the group by its model, are trusted. Hold at BC is for information only, since the clock is ideal until the layout. |
+| `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable. The group, mapped unit by unit, now passes (`make timing-model-esn_group`, +80 ps), and the flat `make synth-esn_spu` was not repeated on the final RTL. |
 | The reset's release is timed before layout only | Recovery and removal are checked with an ideal clock, without wires and on the reset trees that the timing step builds (`BUFx4` cells with 16 loads each), not on those of a layout, and no layout of a group or a top was run. The group model's arcs at `rst_ni` are single values for any slew at the pin. Of the unit rows of the timing table only `esn_commit` was rerun with the reset timed. Its removal slack is -6 ps at BC at all 28 endpoints, from the 20 ps minimum input delay at its port, and like its hold slack it is for information only until the clock tree exists. |
 | `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. A third run at 25% with detailed placement free to move a cell across the whole core (`syn/hold_repair.tcl`) passed clock tree synthesis with 23,444 hold buffers for 1,262 endpoints, but global routing did not converge: after 84 iterations in 70 minutes, with the router turning off the clock nets' routing rules one net at a time, it still had overflow and was stopped. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
 | `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, on a machine that also ran one synthesis, `.ci/run` took 54 min 1 s: `make lint elab` 223 s, `make test` with coverage 1,600 s, `make mutants-ci` 1,363 s and `make formal` 55 s (fourteen tasks proved or covered). Everything passed except one `mutants-ci` row, m40, whose line was gone after the register block's writes moved to a flopped word. That row left the table, and the twelve rows drawn in its place were each run with `make mutants MUTANTS=...`. After that run only the mutant table and script, the prefetch and sequencer testbenches, the watchdog values, the synthesis-only RAM macro mask and the documents changed. The 42 tests whose watchdogs changed were rerun with the new values on that run's binaries and all passed, and the two unit testbenches passed `make unit-seq` and `make unit-prefetch`. The whole `.ci/run` was not repeated. |
