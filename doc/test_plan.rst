@@ -592,8 +592,8 @@ The long list ran two tests at a time, so its 726 seconds of test time took
 6.3 minutes. A second run with the watchdogs below gave the same cycles for
 every test and took 6.4 minutes. A third run, after the binner's APB timing
 change, gave the same cycles again and took 6.1 minutes after a build of 4.9
-minutes. The long lists have not run since ``m_axi_wlast_o`` was gated by
-``m_axi_wvalid_o``. Times
+minutes. A fourth run of both lists on the final design, with ``JOBS=4``, passed
+every test again (19 and 3). Times
 are the simulator's own wall-clock from each log of the first run. In every
 run ``perf_target_w8`` reached 0.342 of the 512-add peak, ``perf_chain``
 spent 3,150 cycles between layer 0's last add and layer 1's first add, and
