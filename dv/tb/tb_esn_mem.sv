@@ -1094,12 +1094,12 @@ module tb_esn_mem;
   // KIND being desc, rowptr, mask, weight or output. The first read of layer L's output is
   // layer L + 1's directory prefetch.
   function automatic void parse_abort_area(string text);
-    string kinds[5] = '{"desc", "rowptr", "mask", "weight", "output"};
-    int area_kinds[5] = '{0, 4, 3, 2, 5};
     int colon = -1;
+    int kind;
     for (int i = 0; i < text.len(); i++) if (text[i] == ":") colon = i;
     if (colon > 0) abort_area_layer = text.substr(colon + 1, text.len() - 1).atoi();
-    foreach (kinds[i]) if (text.substr(0, colon > 0 ? colon - 1 : text.len() - 1) == kinds[i]) abort_area_kind = area_kinds[i];
+    kind = area_kind(text.substr(0, colon > 0 ? colon - 1 : text.len() - 1));
+    if (kind != area_kind("input")) abort_area_kind = kind;
     if (abort_area_kind < 0) tb_error($sformatf("bad +abort_at=%s", text));
   endfunction
 
