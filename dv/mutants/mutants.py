@@ -494,7 +494,34 @@ def same_netlists(top, source, work, limit, keep_hierarchy):
     return "same" if same else "different"
 
 
+def tool_proof(row, source, work, limit):
+    # An eqy or sby configuration in dv/mutants/proofs reads the original sources from {gold}, the
+    # mutated copy from {gate} and its own harness files from {proofs}. Only a pass proves.
+    proofs = ROOT / "dv" / "mutants" / "proofs"
+    for tool in ("eqy", "sby"):
+        config = proofs / f"{row['id']}.{tool}"
+        if not config.exists():
+            continue
+        text = config.read_text()
+        for name, path in (("gold", ROOT), ("gate", source), ("proofs", proofs)):
+            text = text.replace("{" + name + "}", str(path))
+        local = work / config.name
+        local.write_text(text)
+        status = execute([tool, "-f", "-d", str(work / tool), str(local)], work / f"{tool}.log",
+                         limit)
+        if status is None:
+            return "timeout"
+        log = (work / f"{tool}.log").read_text(errors="replace")
+        passed = status == 0 and re.search(r"DONE \(PASS|Successfully proved", log)
+        return "equivalent" if passed else "unproved"
+    return None
+
+
 def prove(row, source, work, limit):
+    result = tool_proof(row, source, work, limit)
+    if result:
+        return result
+
     # A row with a harness in dv/mutants/proofs is proved against the contract of the module's
     # callers that the harness assumes, on the original and on the mutated sources
     top = pathlib.Path(row["file"]).stem
