@@ -1515,8 +1515,11 @@ killed from outside (the compiler or Yosys stopped by a signal, for example
 for want of memory) is reported as an error and says nothing of the row.
 
 A survivor that the table does not waive is then checked for equivalence
-with Yosys, in three ways, cheapest first:
+with Yosys, in four ways, in this order:
 
+* When ``dv/mutants/proofs/<row>.eqy`` or ``<row>.sby`` exists, eqy or
+  SymbiYosys runs it with the roots of the original and the mutated sources
+  filled in for ``{gold}`` and ``{gate}``, and only a pass proves the row.
 * When ``dv/mutants/proofs/<row>.sv`` exists, it is a harness that assumes
   the contract of the module's callers and asserts the module's outputs.
   ``sat -set-assumes -prove-asserts`` must prove it on the original sources
@@ -1562,9 +1565,26 @@ with Yosys, in three ways, cheapest first:
 
 A row marked equivalent is only proved, not simulated. The checks report the
 killed row m22, whose fault changes a flop input, as not equivalent, and the
-m73 harness without its assumption fails on the mutated module. A survivor
-fails the target unless the table waives it with a reason, and at most two
-rows may be waived.
+m73 harness without its assumption fails on the mutated module.
+
+m30 is proved by ``m30.sby``, a miter of the original ``esn_wfetch`` against
+the mutated one. slang reads the mutated copy into a library of its own, and
+a configuration in ``m30_miter.sv`` binds it to the second instance. Both
+copies start with equal flops, are reset in the first cycle and see the same
+free inputs in every cycle, so no contract of ``esn_core`` is assumed.
+k-induction of depth 2 proves that every flop and output of the two copies
+stays equal, together with the invariant that makes this inductive: the
+start beat of the next burst stays below 9, and the start beat plus the
+beats still to request is a multiple of 9. A burst shorter than 16 beats
+then ends on beat 8 or 17 and a full one on beats 15 to 23, never on beat 9,
+the only value on which the two comparisons differ. ``make mutants
+MUTANTS=m30`` proves the row in about 4 s. Without the invariant the
+induction fails. Tried by hand on m22, the same file fails in the base case,
+and on m25 the induction fails, while a bounded run of 30 cycles finds a
+counterexample in about a minute.
+
+A survivor fails the target unless the table waives it with a reason, and
+at most two rows may be waived.
 
 The ``ci`` column marks the rows whose testbench passes on the unchanged
 design. ``make mutants-ci`` runs those rows and is part of the test command.
@@ -1669,10 +1689,9 @@ Killed by its test          95     m08 after the broadcast check of
                                    m107 on a whole top; m113 after
                                    ``tb_prefetch`` stopped with an error
                                    status
-Proved equivalent           10     m23, m26, m52, m61, m73, m84, m93, m94,
-                                   m102 and m108
-Waived                      2      m18 and m30, each with its reason in the
-                                   table
+Proved equivalent           11     m23, m26, m30, m52, m61, m73, m84, m93,
+                                   m94, m102 and m108
+Waived                      1      m18, with its reason in the table
 Survived, not settled       1      m115, outside ``mutants-ci`` (above)
 ==========================  =====  ==========================================
 
