@@ -1669,10 +1669,9 @@ Killed by its test          95     m08 after the broadcast check of
                                    m107 on a whole top; m113 after
                                    ``tb_prefetch`` stopped with an error
                                    status
-Proved equivalent           10     m23, m26, m52, m61, m73, m84, m93, m94,
-                                   m102 and m108
-Waived                      2      m18 and m30, each with its reason in the
-                                   table
+Proved equivalent           11     m18, m23, m26, m52, m61, m73, m84, m93,
+                                   m94, m102 and m108
+Waived                      1      m30, with its reason in the table
 Survived, not settled       1      m115, outside ``mutants-ci`` (above)
 ==========================  =====  ==========================================
 
@@ -1703,6 +1702,20 @@ decoder's rule stays as it is. m103 and m104 were run again after
 ``tb_binner`` began to drive the class stream. m103 is killed by a binner
 checker assertion in the first cycles, and m104 by the request check above.
 All four rows are in CI.
+
+m18 sets the default way of a column slot in ``esn_accum_lanes`` to 3
+instead of 0. Only a slot that is not valid keeps the default, and the
+stage 2 adder reads the way of a slot only while the slot is valid, but the
+way is registered, so the flop-matched proof cannot show it.
+``dv/mutants/proofs/m18.sby`` builds a miter of the original and the mutated
+lanes, with the parameters ``esn_accum`` gives them, from one common state
+and under free inputs. SymbiYosys proves by 1-induction with bitwuzla that
+every flop other than the slot ways agrees and that the way of every valid
+slot agrees, which gives equal outputs and equal inputs to the psum bank
+(``make mutants MUTANTS=m18``, 28 s). The bank is replaced in both copies by
+one set of free outputs, which covers the real bank because it is the same
+text in both copies and its outputs are registered. The same proof fails
+with the fault of m05 in the mutated copy.
 
 Coverage
 --------

@@ -109,7 +109,7 @@ or group serving every instance, does not build today (see the known issues).
 sources, against the testbench that should catch it, and `make mutants-ci`
 runs the rows marked for CI. Those rows take their job slots from the same
 pool as the rest of the command. Of the 108 rows, 95 are killed by their
-test, 10 are proved equivalent, 2 are waived and one survives (see the known
+test, 11 are proved equivalent, 1 is waived and one survives (see the known
 issues). The eight rows of the wiring tops
 (m89 to m94, m107 and m108) each build a whole top-level testbench or need a
 proof over a whole top, 12 to 40 minutes a row, so they are outside
