@@ -46,7 +46,7 @@ UNIT_LOGS := $(BUILD)/unit/logs
 # Parts of the test target, the longest first; an included test list adds its own
 TEST_PARTS := test-top model-check unit
 
-.PHONY: all lint elab test unit mutants mutants-ci formal synth pnr clean coverage cover-report FORCE timing-model-esn_group timing-esn_mem timing-esn_sensor
+.PHONY: all lint elab test unit mutants formal synth pnr clean coverage cover-report FORCE timing-model-esn_group timing-esn_mem timing-esn_sensor
 
 # Reference model and top-level testbench rules, for esn_mem and esn_sensor
 -include dv/model/model.mk
@@ -63,7 +63,7 @@ RUNFLAGS = $(RUNFLAGS_PLAIN) +verilator+coverage+file+$(COVERAGE_DATA)/unit_$*.d
 TB_RUNFLAGS = $(TB_RUNFLAGS_PLAIN) +verilator+coverage+file+$(COVERAGE_DATA)/$*.dat
 endif
 
-all: lint elab test mutants-ci
+all: lint elab test mutants
 
 lint: $(addprefix lint-verilator-,$(TOPS)) $(addprefix lint-slang-,$(TOPS))
 
@@ -156,14 +156,19 @@ coverage:
 	  --waivers dv/cover/coverage_waivers.tsv --minimum $(COVERAGE_MIN)
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the sources
-# (MUTANTS=m01,m02 picks rows). mutants-ci takes the rows marked for CI. The script takes a
-# job slot from make for each row it runs beside its first. ROW_JOBS sets the compile jobs of
-# each row's own build, for rows of the tops run one at a time (JOBS=1 ROW_JOBS=2).
+# (MUTANTS=m01,m02 picks rows). The script takes a
+# job slot from make for each row it runs beside its first. The rows that build a top-level
+# testbench start first, at most TOP_BUILDS at once because each build peaks at about 2 GB,
+# and each takes TOP_JOBS slots for its own compile jobs. ROW_JOBS sets the compile jobs of
+# every other row.
 ROW_JOBS ?= 1
+TOP_JOBS ?= 2
+TOP_BUILDS ?= 3
 
-mutants mutants-ci:
+mutants:
 	+$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/$@ --jobs $(JOBS) --row-jobs $(ROW_JOBS) \
-	  $(if $(filter mutants-ci,$@),--ci) $(if $(MUTANTS),--only $(MUTANTS))
+	  --top-jobs $(TOP_JOBS) --top-builds $(TOP_BUILDS) \
+	  $(if $(MUTANTS),--only $(MUTANTS))
 
 # Proofs: every task of every dv/formal/<harness>/<harness>.sby, JOBS tasks at a time, each under
 # its own sby timeout of at most ten minutes (FORMAL=launch,accum_lanes_sums picks harnesses or

@@ -1,7 +1,6 @@
 """Draw one-line RTL mutants into mutants.tsv, or run each against its test."""
 
 import argparse
-import concurrent.futures
 import csv
 import hashlib
 import os
@@ -18,7 +17,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COLUMNS = ["id", "file", "kind", "test", "ci", "status", "old", "new", "note"]
+COLUMNS = ["id", "file", "kind", "test", "status", "old", "new", "note"]
 HEADER = (
     "# Deliberate test bugs. Each row is applied to a copy of the sources by `make mutants`,\n"
     "# never to the product. Rows are located by their old text, not by line number.\n"
@@ -241,7 +240,7 @@ def draw(args):
         test = unit_test(path)
         rows.append({
             "id": f"m{next_id:02d}", "file": path, "kind": kind, "test": test,
-            "ci": "yes" if test.startswith("unit-") else "no", "status": "drawn",
+            "status": "drawn",
             "old": old, "new": chooser.choice(faults(old, wiring_file(path))), "note": "",
         })
         next_id += 1
@@ -502,6 +501,9 @@ def tool_proof(row, source, work, limit):
         config = proofs / f"{row['id']}.{tool}"
         if not config.exists():
             continue
+        if not shutil.which(tool):
+            print(f"mutants: {row['id']}: {tool} not found", flush=True)
+            return "error"
         text = config.read_text()
         for name, path in (("gold", ROOT), ("gate", source), ("proofs", proofs)):
             text = text.replace("{" + name + "}", str(path))
@@ -582,17 +584,77 @@ class Slots:
         found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
         self.fifo = os.open(found.group(1), os.O_RDWR) if found else None
         self.own = threading.Semaphore(1)
+        self.gather = threading.Lock()
 
     def take(self):
         if self.own.acquire(blocking=False):
             return b""
         return os.read(self.fifo, 1) if self.fifo is not None else None
 
+    def take_many(self, count):
+        # One row at a time gathers several slots. Two rows each holding part of what they
+        # need could otherwise wait on each other for good.
+        if count == 1:
+            return [self.take()]
+        with self.gather:
+            return [self.take() for _ in range(count)]
+
     def give(self, token):
         if token == b"":
             self.own.release()
         elif token:
             os.write(self.fifo, token)
+
+
+def own_proof(row):
+    proofs = ROOT / "dv" / "mutants" / "proofs"
+    return any((proofs / f"{row['id']}.{kind}").exists() for kind in ("eqy", "sby", "sv"))
+
+
+def whole_top(row):
+    # A row that builds a top-level testbench, or proves by comparing the netlists of a top
+    if not row["test"].startswith(("tb-", "sensor-")):
+        return False
+    return row["status"] != "equivalent" or not own_proof(row)
+
+
+def schedule(rows):
+    # The whole-top rows first, because they are the longest, and of those the esn_sensor
+    # builds, which are larger and whose smoke test runs longer. Then the rows with a proof
+    # configuration of their own, then the rest in table order.
+    def rank(row):
+        if whole_top(row):
+            return (0, not row["test"].startswith("sensor-"))
+        return (1 if own_proof(row) else 2, False)
+    return sorted(rows, key=rank)
+
+
+RESULT_GROUPS = [
+    ("killed", "killed"),
+    ("proved equivalent", "equivalent"),
+    ("waived survivors", "waived"),
+    ("survivors", "survived"),
+]
+OTHER_RESULTS = ["timeout", "error", "no-build", "line-gone", "unproved"]
+
+
+def summary(results):
+    # results: (row, result) for every row run
+    counts = {key: 0 for _, key in RESULT_GROUPS}
+    other = {}
+    for row, result in results:
+        if result == "survived" and row["status"] == "waived":
+            counts["waived"] += 1
+        elif result in counts:
+            counts[result] += 1
+        else:
+            other[result] = other.get(result, 0) + 1
+    lines = [f"{label:<18} {counts[key]:4d}" for label, key in RESULT_GROUPS]
+    names = OTHER_RESULTS + sorted(set(other) - set(OTHER_RESULTS))
+    detail = ", ".join(f"{name} {other.get(name, 0)}" for name in names)
+    lines.append(f"{'other results':<18} {sum(other.values()):4d}  ({detail})")
+    lines.append(f"{'rows run':<18} {len(results):4d}")
+    return lines
 
 
 def run(args):
@@ -602,33 +664,70 @@ def run(args):
         print(f"mutants: {len(waived)} rows waived ({', '.join(waived)}), "
               f"at most {MAX_WAIVED} may be")
         return 1
-    rows = [row for row in table if not args.ci or row["ci"] == "yes"]
+    rows = table
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    passed = failed = 0
     slots = Slots()
+    top_jobs = max(1, min(args.top_jobs, args.jobs))
 
-    def run_in_slot(row):
-        token = slots.take()
-        try:
-            return run_one(row, build, args.timeout, args.row_jobs)
-        finally:
-            slots.give(token)
+    # Each worker takes the first waiting row it may start. A whole-top row waits while
+    # TOP_BUILDS of them run, because each build peaks at about 2 GB, and the workers run
+    # other rows meanwhile.
+    waiting = schedule(rows)
+    tops_running = 0
+    turn = threading.Condition()
+    results = []
 
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(run_in_slot, row): row for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            result, seconds = future.result()
-            # A survivor passes only when the table waives it
-            good = result in ("killed", "equivalent") or (result == "survived"
-                                                          and row["status"] == "waived")
-            passed += good
-            failed += not good
-            print(f"{row['id']} {row['test']:<18} {result:<9} {seconds:5.0f} s  "
-                  f"{row['file']}: {row['new']}", flush=True)
+    def next_row():
+        nonlocal tops_running
+        with turn:
+            while waiting:
+                for index, row in enumerate(waiting):
+                    if not whole_top(row) or tops_running < max(1, args.top_builds):
+                        tops_running += whole_top(row)
+                        return waiting.pop(index)
+                turn.wait()
+            return None
+
+    def work():
+        nonlocal tops_running
+        while True:
+            row = next_row()
+            if row is None:
+                return
+            top = whole_top(row)
+            tokens = slots.take_many(top_jobs if top else 1)
+            try:
+                result, seconds = run_one(row, build, args.timeout,
+                                          top_jobs if top else args.row_jobs)
+            except Exception as error:
+                print(f"mutants: {row['id']}: {error!r}", flush=True)
+                result, seconds = "error", 0
+            finally:
+                for token in tokens:
+                    slots.give(token)
+            with turn:
+                tops_running -= top
+                turn.notify_all()
+                results.append((row, result))
+                print(f"{row['id']} {row['test']:<18} {result:<9} {seconds:5.0f} s  "
+                      f"{row['file']}: {row['new']}", flush=True)
+
+    workers = [threading.Thread(target=work) for _ in range(max(1, args.jobs))]
+    for worker in workers:
+        worker.start()
+    for worker in workers:
+        worker.join()
+
+    # A survivor passes only when the table waives it
+    passed = sum(result in ("killed", "equivalent")
+                 or (result == "survived" and row["status"] == "waived")
+                 for row, result in results)
+    failed = len(results) - passed
+    for line in summary(results):
+        print("mutants: " + line)
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -647,7 +746,10 @@ def main():
     running.add_argument("--timeout", type=int, default=2400)
     running.add_argument("--row-jobs", type=int, default=1,
                          help="compile jobs of each row's own build")
-    running.add_argument("--ci", action="store_true", help="only rows marked for CI")
+    running.add_argument("--top-jobs", type=int, default=2,
+                         help="compile jobs, and job slots, of each whole-top row")
+    running.add_argument("--top-builds", type=int, default=3,
+                         help="whole-top rows that may run at once")
     running.add_argument("--only", help="comma-separated row ids")
     args = parser.parse_args()
     if args.command == "draw":
