@@ -436,7 +436,10 @@ with what their logs show.
        Once on the 8 x 16 one-channel ``k = 1`` map with every output
        retained, where the model expects ``MALFORMED_ROWS`` of 2, and three
        times among overlapping ``k = 3`` windows. Registers and outputs match
-       the model, whose own case is in ``make model-test``.
+       the model, whose own case is in ``make model-test``. The NumPy
+       cross-check builds the same rows itself (``malformed_countspan`` and
+       ``malformed_mix`` of ``make model-crosscheck``) and fails a case in
+       which no row fails the offset check behind such a header.
    * - Bad row pointer tables
      - ``top_err_masktable``
      - ``test-top``
@@ -1610,8 +1613,20 @@ long list) and, of the ``esn_sensor`` tests, only ``sensor_smoke``.
 ``perf_target`` counts as measured, because it runs to its end and fails
 only its throughput figure, as listed in ``TB_KNOWN_FAIL``. The tests of
 both long lists were measured later, on the merged design, and carry four
-times those runs. The sparsity tests still carry ten times an estimate taken
-from the nearest measured run (for the perf layers, the README's ``CYCLES``).
+times those runs. The four tests of ``make test-sparsity`` were measured on
+the final design and carry four times their clean runs as well:
+
+========================  ======  ========  ==========
+Test                      Cycles  Watchdog  Wall-clock
+========================  ======  ========  ==========
+``perf_sparsity_50``      74,549  299,000   40 s
+``perf_sparsity_90``      20,610  83,000    13 s
+``perf_sparsity_95``      20,485  82,000    14 s
+``perf_sparsity_99``      20,421  82,000    16 s
+========================  ======  ========  ==========
+
+The list took 43 s with ``JOBS=2`` and ``COVERAGE=0``, and a second run with
+these watchdogs gave the same cycles.
 The other tests of the two CI lists keep the testbench default of
 2,000,000 cycles until they are measured, and the fragment lists them in
 groups of their own.

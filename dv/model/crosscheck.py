@@ -183,19 +183,24 @@ def load_window(memory, region, first, last, height, width, code_width):
     maps = np.zeros((LANES, last - first + 1, width), dtype=bool)
     residual = np.zeros((LANES, last - first + 1), dtype=bool)
     malformed = 0
+    spanned = 0
     stream = False
     previous_end = 0
+    previous_header_bad = False
     ext_mask = (1 << code_width) - 1
     for row in range(first, last + 1):
         entry = memory.u32(region + 4 * row)
         offset, length = entry & 0xFFFFFF, entry >> 24
-        ok = 0 < length <= bound and offset >= dir_beats and offset + length <= region_beats \
-            and offset >= previous_end
+        placed = 0 < length <= bound and offset >= dir_beats and offset + length <= region_beats
+        ok = placed and offset >= previous_end
+        if placed and not ok and previous_header_bad:
+            spanned += 1
         if ok:
             previous_end = offset + length
             counts = memory.read(region + offset * BEAT, LANES)
             total = sum(counts)
             ok = max(counts) <= width and 1 + ceil_div(total * code_width, 128) <= length
+            previous_header_bad = not ok
         if not ok:
             malformed += 1
             stream = True
@@ -209,7 +214,7 @@ def load_window(memory, region, first, last, height, width, code_width):
             columns, overflow = decode_codes(codes, code_width, width)
             residual[lane, row - first] = overflow
             maps[lane, row - first, columns] = True
-    return maps, residual, malformed, stream
+    return maps, residual, malformed, spanned, stream
 
 
 def decode_region_strict(memory, region, rows, width, code_width):
@@ -384,9 +389,10 @@ def evaluate_layer(memory, layer, counters):
                 window = np.zeros((in_blocks * LANES, height, width), dtype=bool)
                 for in_block in range(in_blocks):
                     region = layer["in_base"] + t * layer["in_t_stride"] + in_block * layer["in_ib_stride"]
-                    maps, residual, malformed, stream = load_window(memory, region, low, high, height, width,
-                                                                    layer["wi"])
+                    maps, residual, malformed, spanned, stream = load_window(memory, region, low, high, height,
+                                                                             width, layer["wi"])
                     counters["malformed"] += malformed
+                    counters["spanned"] += spanned
                     counters["stream"] |= stream
                     window[in_block * LANES:(in_block + 1) * LANES, low:high + 1] = maps
 
@@ -460,7 +466,8 @@ def write_layer_outputs(memory, layer, result):
 
 
 def evaluate_chain(memory, chain_base):
-    counters = dict(malformed=0, stream=False, events=0, adds=0, saturated=dict.fromkeys(SATURATION_KINDS, 0))
+    counters = dict(malformed=0, spanned=0, stream=False, events=0, adds=0,
+                    saturated=dict.fromkeys(SATURATION_KINDS, 0))
     layers = []
     addr = chain_base
     while True:
@@ -586,11 +593,18 @@ def write_input(rng, builder, layer, spikes, extpad, slack, corruptions):
                         lane_codes += [ext] * min(int(rng.integers(1, 4)), width - len(lane_codes))
                     codes.append(lane_codes)
                 packet = bytearray(encode_packet(codes, code_width))
+
+                # A countspan row keeps only its header, so that the next packet starts on the next beat
+                spanned = corruptions.get((t, in_block, row - 1)) == "countspan"
+                if kind == "countspan":
+                    lanes_used = min(LANES, layer["cin"] - in_block * LANES)
+                    packet = packet[:LANES]
+                    packet[int(rng.integers(0, lanes_used))] = int(rng.integers(width + 1, 256))
                 length = len(packet) // BEAT
                 budget = dir_beats + (row + 1) * bound
-                if rng.random() < slack:
+                if kind != "countspan" and rng.random() < slack:
                     skip = int(rng.integers(0, 3))
-                    if offset + skip + length <= budget:
+                    if not spanned and offset + skip + length <= budget:
                         offset += skip
                     while length < bound and offset + length < budget and rng.random() < 0.7:
                         packet += rng.integers(0, 256, size=BEAT, dtype=np.uint8).tobytes()
@@ -612,6 +626,8 @@ def write_input(rng, builder, layer, spikes, extpad, slack, corruptions):
                     offset = dir_beats + height * bound - length + 1
                 elif kind == "overlap":
                     offset = entries[row - 1][0]
+                elif kind == "countspan":
+                    length = int(rng.integers(2, min(bound, 1 + entries[row + 1][1]) + 1))
                 elif kind == "short":
                     if needed > 1:
                         length = needed - 1
@@ -649,10 +665,20 @@ def build_chain(rng, specs, corruption_kinds=()):
                 for t in range(layer["t"]):
                     spikes[t, upper != bool(t & 1)] = False
             last_row = min(layer["h"] - 1, (height_out - 1) * layer["s"] - layer["p"] + layer["k"] - 1)
+            # A countspan row also claims the row after it, whose packet its length covers
+            taken = set()
             for kind in corruption_kinds:
                 first = 1 if kind == "overlap" else 0
-                key = (int(rng.integers(0, layer["t"])), int(rng.integers(0, in_blocks)),
-                       int(rng.integers(first, last_row + 1)))
+                last = min(last_row, layer["h"] - 2) if kind == "countspan" else last_row
+                if last < first:
+                    raise ValueError("no room for a %s row in a map of %d rows" % (kind, layer["h"]))
+                for _ in range(1000):
+                    key = (int(rng.integers(0, layer["t"])), int(rng.integers(0, in_blocks)),
+                           int(rng.integers(first, last + 1)))
+                    claimed = {key, key[:2] + (key[2] + 1,)} if kind == "countspan" else {key}
+                    if not claimed & taken:
+                        break
+                taken |= claimed
                 corruptions[key] = kind
             write_input(rng, builder, layer, spikes, layer.get("extpad", 0), layer.get("slack", 0), corruptions)
             truth.append(spikes)
@@ -857,7 +883,7 @@ def cases(rng):
         for spec in specs:
             spec["p"] = (spec["k"] - 1) // 2
         yield "chain%d" % number, specs, ()
-    kinds = ("len0", "lenbig", "offlow", "offend", "overlap", "count", "short", "column")
+    kinds = ("len0", "lenbig", "offlow", "offend", "overlap", "count", "short", "column", "countspan")
     for kind in kinds:
         yield "malformed_" + kind, [layer_spec(rng, h=20, w=64, cin=20, cout=20, k=3, t=2, density=0.2, retain=0.9)], \
             (kind, kind, kind)
@@ -877,6 +903,13 @@ def cases(rng):
                                               sub=1, needs=SATURATION_KINDS[:2] + SATURATION_KINDS[3:])], ()
 
 
+def spanned_reached(name, counters):
+    """A countspan case counts for nothing unless a row failed the offset check behind its header"""
+    print("crosscheck %s: %d rows failed the offset check behind a row with a bad header" % (
+        name, counters["spanned"]))
+    return counters["spanned"] > 0
+
+
 def run_generated(binary, workdir, spec, seed):
     """Images from the C generator, evaluated independently here"""
     source = os.path.join(workdir, "generated.img")
@@ -886,8 +919,11 @@ def run_generated(binary, workdir, spec, seed):
     memory, chain_base = Memory.load(source)
     registers, expected = run_model(binary, memory.copy(), chain_base, workdir, "generated")
     chain, counters, stop_addr = evaluate_chain(memory, chain_base)
-    return chain, compare("generated %r seed %d" % (spec, seed), registers, expected, chain, counters, stop_addr,
-                          memory)
+    name = "generated %r seed %d" % (spec, seed)
+    ok = compare(name, registers, expected, chain, counters, stop_addr, memory)
+    if "countspan" in spec and not spanned_reached(name, counters):
+        ok = False
+    return chain, ok
 
 
 GENERATED = [
@@ -919,6 +955,8 @@ def main():
             chain, counters, stop_addr = evaluate_chain(memory, chain_base)
             reference = None if corrupted else dense_reference(layers, truth)
             if not compare(name, registers, expected, chain, counters, stop_addr, memory, reference):
+                failures.append(name)
+            if "countspan" in corruption_kinds and not spanned_reached(name, counters):
                 failures.append(name)
             for index, layer in enumerate(layers):
                 for kind in layer.get("needs", ()):

@@ -94,11 +94,11 @@ WATCHDOG_top_review_r11 := 53000
 WATCHDOG_top_matrix_k3_bp := 308000
 WATCHDOG_top_ring_private := 163000
 
-# Sparsity runs, not run: ten times an estimate from the nearest measured run
-WATCHDOG_perf_sparsity_50 := 750000
-WATCHDOG_perf_sparsity_90 := 210000
-WATCHDOG_perf_sparsity_95 := 210000
-WATCHDOG_perf_sparsity_99 := 210000
+# Sparsity runs
+WATCHDOG_perf_sparsity_50 := 299000
+WATCHDOG_perf_sparsity_90 := 83000
+WATCHDOG_perf_sparsity_95 := 82000
+WATCHDOG_perf_sparsity_99 := 82000
 
 # esn_sensor list
 WATCHDOG_sensor_smoke := 125000
