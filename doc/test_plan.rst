@@ -1484,28 +1484,33 @@ fewer than four lines, so in such a file a plain signal on the right of an
 ``assign`` or on an input port connection may also be inverted.
 
 A row leaves the table only when it no longer builds or its line is gone.
-When the fetch unit, the accumulator and the encoder were split and the
-queues moved to ``esn_fifo``, the lines of m01, m03, m04, m10, m13 and m28
-were gone, so those rows left the table and ``mutants.py draw --seed 2``
-added m31 to m36. The binner's class-count queue moved to ``esn_fifo``
-later, so m35 left the table too and ``mutants.py draw --seed 3`` added
-m37. When the register block's writes moved to the word flopped in the first
-access cycle, the line of m40 was gone, so m40 left the table and
-``mutants.py draw --per-unit 2 --seed 5`` topped every unit up to two live
-rows again, which added m109 to m120 (``esn_fifo_ram``, ``esn_regs``,
-``esn_dir_prefetch``, ``esn_sched``, ``esn_fetch_pair``, ``esn_fetch``,
-``esn_membrane_writer`` and ``esn_binner_results``). Rows whose line only
-moved to another file keep their fault.
+The history of the table did not keep to that rule, and a reading of every
+change to it found nine rows that left while their line, or the line that
+now does its job, was still in the RTL. When the fetch unit, the
+accumulator and the encoder were split and the queues moved to
+``esn_fifo``, m01, m03, m04, m10, m13 and m28 left the table and
+``mutants.py draw --seed 2`` added m31 to m36. Only the line of m28 was
+gone, and m28 had been proved equivalent on it. m01 and m10 had been
+killed, but a merge had rewritten their faults and reset them to drawn, so
+they left unrun. m03 had only gained a term, and m04 and m13 had moved to
+other files. m35 left when the binner's class-count test changed to
+``queue_valid``, unrun and with its line still there, and
+``mutants.py draw --seed 3`` added m37. m32 and m58 left after a rename
+and a move into a function, and m40 after its compared word was renamed,
+and ``mutants.py draw --per-unit 2 --seed 5`` then topped every unit up to
+two live rows again, which added m109 to m120 (``esn_fifo_ram``,
+``esn_regs``, ``esn_dir_prefetch``, ``esn_sched``, ``esn_fetch_pair``,
+``esn_fetch``, ``esn_membrane_writer`` and ``esn_binner_results``). The
+lines of m08 and m71 are gone. The nine rows are back with their original
+faults, on the lines that now do their jobs: m121 to m123 hold the faults
+of m01, m10 and m35, and m124 to m129 those of m03, m04, m13, m32, m40 and
+m58. All nine are killed. No row was found whose fault was rewritten while
+it survived, apart from m18, whose file name only changed.
 
 The first run of m113 counted it as a survivor, because ``tb_prefetch``
 printed its ``FAIL`` line and still ended with exit status 0. The testbench
 now stops with an error status, and ``make mutants`` counts a ``FAIL`` line
-as a kill whatever the exit status. m115 survives ``unit-fetch``. We believe
-it equivalent, since the fetch walker ends a null job at its start with an
-end-of-pair mask of all columns and never reads the job's present bits, but
-the job queue stores the changed bits, so the flop-matched proof cannot show
-it. Both waivers are taken, so m115 is outside ``mutants-ci`` and listed in
-the README's known issues until a proof or a test settles it.
+as a kill whatever the exit status.
 
 ``make mutants`` copies the sources for every row, finds the line in the
 copy by its old text (in its file, or in the one RTL file it has moved to),
@@ -1586,20 +1591,32 @@ induction fails. Tried by hand on m22, the same file fails in the base case,
 and on m25 the induction fails, while a bounded run of 30 cycles finds a
 counterexample in about a minute.
 
+m115 sets the present bits of a null job in the fetch unit's pair stage to
+all ones. The row walker is the only reader of the job queue, and a null
+job never leaves ``WalkStart`` before its end-of-pair marker is issued, so
+its present bits are never read. ``dv/mutants/proofs/m115.sby`` is a miter
+of the original and the mutated ``esn_fetch_pair``, each with its own
+``esn_fetch_walker``, on shared free inputs and from one shared state, with
+the W-Buffer RAM replaced by a stand-in that returns the same free data to
+both. k-induction at depth 2 proves that every output and every RAM port
+of the two copies agree, that all state agrees except the present bits of
+a stored null job, and that a null job in the walker is only in
+``WalkIdle`` or ``WalkStart``. It takes about 25 s. A cover run of the same
+harness reaches a queued null job whose present bits differ, and the same
+proof does not hold for a fault that sets the present bits of every job.
+
 A survivor fails the target unless the table waives it with a reason, and
 at most two rows may be waived.
 
-The ``ci`` column marks the rows whose testbench passes on the unchanged
-design. ``make mutants-ci`` runs those rows and is part of the test command.
-The script takes a job slot from make for each row it runs beside its
-first, so the rows fill the slots that the rest of the command leaves free.
-The rows of the wiring tops (m89 to m94 and m107 and m108) are outside CI,
-because each needs a build of a whole top-level testbench or a proof over a
-whole top. They run one or two at a time with ``make mutants
-MUTANTS=m89,... JOBS=1 ROW_JOBS=2``, where ``ROW_JOBS`` gives each row's
-build two compile jobs. The four rows that joined CI (m52, m73, m103 and
-m104) took 3 s, 1 s, 59 s and 75 s on their own, while a wiring row takes
-12 to 18 minutes and about 2 GB (table below), so none of them is in CI.
+``make mutants`` runs every row of the table and is part of the test
+command. It ends with the number of rows killed, proved equivalent, waived,
+left as survivors and ended otherwise (time-out, error, no build, line
+gone). The script takes a job slot from make for each row it runs beside
+its first, so the rows fill the slots that the rest of the command leaves
+free. The five rows killed by a top-level test build a whole testbench
+each, so they start first, at most ``TOP_BUILDS`` (three) at a time
+because each build peaks at about 2 GB, and each takes ``TOP_JOBS`` (two)
+slots for its compile jobs.
 
 Row m08 survived until ``tb_fetch`` gained its broadcast check. That check
 excused a private row within 40 cycles of the decoder's own last private
@@ -1609,7 +1626,7 @@ although it has beat credit for the whole row and no private row of its own
 still to read, and the reverse.
 
 The status column holds each row's result or its waiver. The first 30 rows
-are from one run of ``make mutants-ci`` with ``JOBS=2``, which took 16.8
+are from one run of the rows then marked for CI with ``JOBS=2``, which took 16.8
 minutes for its 29 rows, and from ``make mutants MUTANTS=m37`` for the row
 drawn after it. The rows from m38 on were run with ``make mutants
 MUTANTS=...`` and ``JOBS=2`` on a shared machine that ran out of memory
@@ -1657,36 +1674,36 @@ state, so only ``esn_sensor`` can show the fault, and the row's test is
 ``sensor-smoke``, whose chain ends in a class layer. m93 and m94 change the
 constants that ``esn_mem`` ties to the binner inputs of the register block.
 Without the binner, ``esn_regs`` reads neither input, so no test of
-``esn_mem`` can see them. Both were proved by identical netlists with the
-hierarchy kept (1,173 s and 1,115 s for the row, before the early
-renumbering was added to the script). m108 inverts ``m_axi_bid_i`` on its
-way into the core, and the DMA reads no ID bit of a write response. Its two
-netlists of ``esn_sensor`` with the hierarchy kept (2.9 million lines and
-242,445 cells each) differ in 13,593 lines of each text. With the internal
-names blanked out, those lines are the same on both sides, and the
-canonical forms are identical, so ``make mutants`` proves the row
-equivalent.
+``esn_mem`` can see them. m108 inverts ``m_axi_bid_i`` on its way into
+the core, and the DMA reads no ID bit of a write response. The three rows
+are proved with eqy (``dv/mutants/proofs/m93.eqy`` and so on) on the top
+with every large submodule that the changed connection does not reach read
+as a black box: all of the core but ``esn_regs`` for m93 and m94, and the
+binner and all of the core but the DMA's write side for m108. The cut is
+sound because the row leaves the sources of those modules alone and eqy
+pairs their instances by name and must prove their inputs equal, so a
+change that reaches a black box fails the proof. Each takes about 20 s,
+where the comparison of whole netlists took 1,115 s to 2,428 s.
 
-The other wiring rows were run one at a time with ``make mutants
-MUTANTS=<row> JOBS=1 ROW_JOBS=2`` through the testbench build slots, two
-rows side by side except m107, on a machine shared with other builds. Each
-build peaked at about 2 GB. All five were killed by their testbench, three
-of them by the cycle watchdog. Nearly all of a row's time is the build,
-except for m107, whose simulation ran about 310 s up to the watchdog of
-``sensor_smoke``.
+The five other wiring rows were run with ``make mutants
+MUTANTS=m89,m90,m91,m92,m93,m94,m107,m108 JOBS=8``, three builds at a time,
+which took 545 s for the eight rows. Each build peaked at about 2 GB. All
+five were killed by their testbench, three of them by the cycle watchdog.
+Nearly all of a row's time is the build, except for m107, whose simulation
+runs up to the watchdog of ``sensor_smoke``.
 
 ======  ================  ============================================  ========
 Row     Test              Verdict                                       Row time
 ======  ================  ============================================  ========
-m89     ``tb-top_smoke``  watchdog at 7,000 cycles, no write beat yet   750 s
-m90     ``tb-top_smoke``  watchdog at 7,000 cycles                      763 s
-m91     ``sensor-smoke``  class frame closed with none of its 10        819 s
+m89     ``tb-top_smoke``  watchdog at 7,000 cycles, no write beat yet   268 s
+m90     ``tb-top_smoke``  watchdog at 7,000 cycles                      273 s
+m91     ``sensor-smoke``  class frame closed with none of its 10        275 s
                           words, ``IRQ_STATUS`` and result mismatch
-m92     ``tb-top_smoke``  ``STATUS`` reads 0x4 and ``IRQ_STATUS`` 0x9,  814 s
+m92     ``tb-top_smoke``  ``STATUS`` reads 0x4 and ``IRQ_STATUS`` 0x9,  269 s
                           the model expects 0x0 and 0x1
-m107    ``sensor-smoke``  watchdog at 125,000 cycles, no chain started  1,040 s
-m108    proof             identical canonical netlists with the         2,428 s
-                          hierarchy kept (about 17 minutes a side)
+m107    ``sensor-smoke``  watchdog at 125,000 cycles, no chain started  429 s
+m108    proof             eqy with the unreached modules as black       21 s
+                          boxes
 ======  ================  ============================================  ========
 
 The canonical comparison was also tried by hand on unit netlists. It finds
@@ -1698,15 +1715,13 @@ m108 in small), whose raw texts differ.
 ==========================  =====  ==========================================
 Result                      Rows   Notes
 ==========================  =====  ==========================================
-Killed by its test          95     m08 after the broadcast check of
-                                   ``tb_fetch``; m83, m96, m99 and m104
-                                   after the checks below; m89 to m92 and
-                                   m107 on a whole top; m113 after
-                                   ``tb_prefetch`` stopped with an error
-                                   status
-Proved equivalent           12     m18, m23, m26, m30, m52, m61, m73, m84,
-                                   m93, m94, m102 and m108
-Survived, not settled       1      m115, outside ``mutants-ci`` (above)
+Killed by its test          104    m83, m96, m99 and m104 after the checks
+                                   below; m89 to m92 and m107 on a whole
+                                   top; m113 after ``tb_prefetch`` stopped
+                                   with an error status; m121 to m129,
+                                   the rows that came back
+Proved equivalent           13     m18, m23, m26, m30, m52, m61, m73, m84,
+                                   m93, m94, m102, m108 and m115
 ==========================  =====  ==========================================
 
 Four new checks were added to kill survivors. ``tb_binner`` now reads the
