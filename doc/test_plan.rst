@@ -577,7 +577,7 @@ average of 6 to 8, after a build of 4 minutes:
 Target                  Tests  Passed  Known fails  Failed  Wall-clock
 ======================  =====  ======  ===========  ======  ============
 ``make test-top``       70     69      1            0       part of the
-                                                            1,046 s of
+                                                            813 s of
                                                             ``make test``
 ``make test-top-long``  19     19      0            0       6.3 minutes
 ======================  =====  ======  ===========  ======  ============
@@ -1883,8 +1883,8 @@ Cost and results
 ~~~~~~~~~~~~~~~~
 
 In ``.ci/run`` on a clean clone with an empty home directory (8 cores,
-``JOBS=8``), ``make test`` with line and branch coverage took 1,046 s
-while the machine also ran a synthesis. It merged 115 data files and passed
+``JOBS=8``), ``make test`` with line and branch coverage took 813 s. It
+merged 115 data files and passed
 all 56 units. The two instrumented top-level builds ran side by side in it.
 
 Earlier single runs with ``JOBS=2`` on a shared machine at a load average of
