@@ -678,6 +678,8 @@ def build_chain(rng, specs, corruption_kinds=()):
                     claimed = {key, key[:2] + (key[2] + 1,)} if kind == "countspan" else {key}
                     if not claimed & taken:
                         break
+                else:
+                    raise ValueError("no free row for a %s corruption" % kind)
                 taken |= claimed
                 corruptions[key] = kind
             write_input(rng, builder, layer, spikes, layer.get("extpad", 0), layer.get("slack", 0), corruptions)

@@ -17,6 +17,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+PROOFS = ROOT / "dv" / "mutants" / "proofs"
 COLUMNS = ["id", "file", "kind", "test", "status", "old", "new", "note"]
 HEADER = (
     "# Deliberate test bugs. Each row is applied to a copy of the sources by `make mutants`,\n"
@@ -496,16 +497,15 @@ def same_netlists(top, source, work, limit, keep_hierarchy):
 def tool_proof(row, source, work, limit):
     # An eqy or sby configuration in dv/mutants/proofs reads the original sources from {gold}, the
     # mutated copy from {gate} and its own harness files from {proofs}. Only a pass proves.
-    proofs = ROOT / "dv" / "mutants" / "proofs"
     for tool in ("eqy", "sby"):
-        config = proofs / f"{row['id']}.{tool}"
+        config = PROOFS / f"{row['id']}.{tool}"
         if not config.exists():
             continue
         if not shutil.which(tool):
             print(f"mutants: {row['id']}: {tool} not found", flush=True)
             return "error"
         text = config.read_text()
-        for name, path in (("gold", ROOT), ("gate", source), ("proofs", proofs)):
+        for name, path in (("gold", ROOT), ("gate", source), ("proofs", PROOFS)):
             text = text.replace("{" + name + "}", str(path))
         local = work / config.name
         local.write_text(text)
@@ -527,7 +527,7 @@ def prove(row, source, work, limit):
     # A row with a harness in dv/mutants/proofs is proved against the contract of the module's
     # callers that the harness assumes, on the original and on the mutated sources
     top = pathlib.Path(row["file"]).stem
-    harness = ROOT / "dv" / "mutants" / "proofs" / (row["id"] + ".sv")
+    harness = PROOFS / (row["id"] + ".sv")
     if harness.exists():
         for name, root in (("gold", ROOT), ("gate", source)):
             files = " ".join(str(root / path) for path in rtl_sources())
@@ -607,8 +607,7 @@ class Slots:
 
 
 def own_proof(row):
-    proofs = ROOT / "dv" / "mutants" / "proofs"
-    return any((proofs / f"{row['id']}.{kind}").exists() for kind in ("eqy", "sby", "sv"))
+    return any((PROOFS / f"{row['id']}.{kind}").exists() for kind in ("eqy", "sby", "sv"))
 
 
 def whole_top(row):
@@ -654,7 +653,9 @@ def summary(results):
     detail = ", ".join(f"{name} {other.get(name, 0)}" for name in names)
     lines.append(f"{'other results':<18} {sum(other.values()):4d}  ({detail})")
     lines.append(f"{'rows run':<18} {len(results):4d}")
-    return lines
+    # A survivor passes only when the table waives it
+    passed = counts["killed"] + counts["equivalent"] + counts["waived"]
+    return lines, passed
 
 
 def run(args):
@@ -721,12 +722,9 @@ def run(args):
     for worker in workers:
         worker.join()
 
-    # A survivor passes only when the table waives it
-    passed = sum(result in ("killed", "equivalent")
-                 or (result == "survived" and row["status"] == "waived")
-                 for row, result in results)
+    lines, passed = summary(results)
     failed = len(results) - passed
-    for line in summary(results):
+    for line in lines:
         print("mutants: " + line)
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
