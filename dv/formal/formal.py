@@ -106,6 +106,9 @@ def run_task(sby, task, settings, build):
         verdict = {"FAIL": failed,
                    "TIMEOUT": f"did not finish in {settings['timeout']} s",
                    "UNKNOWN": undecided}.get(status, f"error ({status}), see {log}")
+        if status not in ("FAIL", "TIMEOUT", "UNKNOWN"):
+            tail = log.read_text(errors="replace").strip().split("\n")[-4:]
+            verdict += "".join("\n  | " + line for line in tail)
         # A k-induction run that stops early may still have finished its base case, which is a
         # bounded result and is printed as one
         base = workdir / "engine_0" / "logfile_basecase.txt"

@@ -667,6 +667,10 @@ def run(args):
         return 1
     rows = table
     if args.only:
+        unknown = set(args.only.split(",")) - {row["id"] for row in table}
+        if unknown:
+            print(f"mutants: no such row: {', '.join(sorted(unknown))}")
+            return 1
         rows = [row for row in rows if row["id"] in args.only.split(",")]
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -709,12 +713,23 @@ def run(args):
             finally:
                 for token in tokens:
                     slots.give(token)
+            # A settled row's copy and build go at once, because the whole table's builds
+            # would take about 25 GB of disk
+            if result in ("killed", "equivalent"):
+                for part in ("src", "build"):
+                    shutil.rmtree(build / row["id"] / part, ignore_errors=True)
             with turn:
                 tops_running -= top
                 turn.notify_all()
                 results.append((row, result))
                 print(f"{row['id']} {row['test']:<18} {result:<9} {seconds:5.0f} s  "
                       f"{row['file']}: {row['new']}", flush=True)
+                if result not in ("killed", "equivalent", "survived"):
+                    log = build / row["id"] / "run.log"
+                    lines = log.read_text(errors="replace").strip().split("\n")[-4:] \
+                        if log.exists() else []
+                    for line in lines:
+                        print(f"  | {line}", flush=True)
 
     workers = [threading.Thread(target=work) for _ in range(max(1, args.jobs))]
     for worker in workers:
@@ -723,9 +738,12 @@ def run(args):
         worker.join()
 
     lines, passed = summary(results)
-    failed = len(results) - passed
+    failed = len(rows) - passed
     for line in lines:
         print("mutants: " + line)
+    missing = sorted({row["id"] for row in rows} - {row["id"] for row, _ in results})
+    if missing:
+        print(f"mutants: not run: {', '.join(missing)}")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
