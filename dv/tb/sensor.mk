@@ -31,8 +31,8 @@ SENSOR_MODEL_LIB := $(SENSOR_BUILD)/libesn_sensor_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (stream, enable, abort, reset,
 # race, scan_error, reenable, enable_running, scan_error_running, class_error, abort_scan,
-# result_race), +spec is the chain that every inference runs (its first layer reads the binner's
-# regions, so it has cin=2), +stream and +stream2 are the word streams (keys in
+# result_race, bin_starts), +spec is the chain that every inference runs (its first layer reads
+# the binner's regions, so it has cin=2), +stream and +stream2 are the word streams (keys in
 # esn_sensor_dpi.c), +window and +idle the binner settings and +cls_bp the backpressure on
 # m_axis_cls in percent. +held=1 fails the test unless a word was held with both sets full,
 # and +wrap=1 unless a window crossed 2^32. +abort_class=1 aborts after the first class word
@@ -47,7 +47,7 @@ TB_SENSOR_TESTS := sensor_smoke sensor_rates sensor_window_long sensor_wrap sens
   sensor_reenable sensor_enable_running sensor_scan_error_running sensor_class_error \
   sensor_abort_scan sensor_idle_close sensor_counters_live sensor_result_race sensor_header \
   sensor_class_read_error
-TB_SENSOR_TESTS += sensor_reset_class
+TB_SENSOR_TESTS += sensor_reset_class sensor_bin_starts
 TB_SENSOR_TESTS_LONG := sensor_map_128 sensor_deep sensor_many
 
 # Known failures, one reason each (none at present)
@@ -123,6 +123,10 @@ TB_ARGS_sensor_counters_live := +verilator+seed+126 +test=stream +seed=126 +wind
   +spec="$(SENSOR_CHAIN)" +stream="words=600 step=3 gap=2 back=0.1 range=0.1 marker=0.05 jump=0.02"
 TB_ARGS_sensor_result_race := +verilator+seed+127 +test=result_race +seed=127 +window=100 +cls_bp=0 \
   +spec="$(SENSOR_CHAIN)" +stream2="words=25 step=6 gap=0"
+# BIN_STARTS read around starts taken behind a chain's last class word, against a START in and
+# next to that cycle, and from idle. Each stream stays within one inference.
+TB_ARGS_sensor_bin_starts := +verilator+seed+131 +test=bin_starts +seed=131 +window=100 +cls_bp=0 \
+  +spec="h=8 w=8 cin=2 cout=4 k=3 t=2 cls=1" +stream="words=30 step=3 gap=2"
 
 # Long runs
 TB_ARGS_sensor_map_128 := +verilator+seed+121 +test=stream +seed=121 +window=500 \

@@ -266,6 +266,22 @@ module tb_esn_sensor;
   int unsigned count_beat;
   semaphore apb_lock = new(1);
 
+  // Binner starts by the earliest and latest cycle in which the interface lets each be taken,
+  // and the BIN_STARTS reads not yet checked against them
+  longint unsigned start_earliest[$];
+  longint unsigned start_latest[$];
+  longint unsigned starts_read_access[$];
+  logic [31:0] starts_read_value[$];
+  int unsigned starts_offset_hits[int];
+  int unsigned starts_reads_exact;
+  int unsigned starts_reads_open;
+  int unsigned start_sweeps;
+  int unsigned apb_race_wins;
+  int unsigned apb_race_losses;
+  longint unsigned class_accept_cycle;
+  longint unsigned scan_response_cycle;
+  longint unsigned response_before_start;
+
   // Test end
   function automatic void finish_test();
     $display("[%0d] %0d chains started (%0d by the binner), %0d ended, %0d words accepted, %0d held cycles",
@@ -436,7 +452,10 @@ module tb_esn_sensor;
                              cls_tdata, cycle - chain_end_cycle, running_chain));
         if (class_last_seen) tb_error("class word after the tlast of the frame");
         class_words.push_back(cls_tdata);
-        if (cls_tlast) class_last_seen <= 1'b1;
+        if (cls_tlast) begin
+          class_last_seen <= 1'b1;
+          class_accept_cycle <= cycle;
+        end
       end
       if (class_hold_last && cls_tvalid && !cls_tready
           && class_words.size() + 1 == esn_sensor_class_words())
@@ -501,6 +520,7 @@ module tb_esn_sensor;
     end else begin
       if (m_axi_bvalid && m_axi_bready && write_is_chain.size() != 0)
         if (write_is_chain.pop_front()) chain_writes_open--;
+        else scan_response_cycle = cycle;
       if (m_axi_awvalid && m_axi_awready) begin
         write_is_chain.push_back(!scan_write);
         if (!scan_write) chain_writes_open++;
@@ -528,6 +548,7 @@ module tb_esn_sensor;
     if (chain != ApbChain) begin
       binner_starts++;
       region_check_due[chain] = 1'b1;
+      response_before_start = scan_response_cycle;
     end
   endfunction
 
@@ -1648,6 +1669,285 @@ module tb_esn_sensor;
     end
   endtask
 
+  // BIN_STARTS reads against the binner starts. A read whose first access cycle is n counts the
+  // starts taken up to cycle n - 2, so it must lie between the starts whose latest cycle is at
+  // most n - 2 and those whose earliest cycle is. Reads next to a start of known cycle are
+  // counted by their distance from it.
+  function automatic void check_starts_reads();
+    int unsigned low;
+    int unsigned high;
+    longint unsigned access;
+    foreach (starts_read_access[index]) begin
+      access = starts_read_access[index];
+      low = 0;
+      high = 0;
+      foreach (start_earliest[start]) begin
+        if (start_latest[start] + 2 <= access) low++;
+        if (start_earliest[start] + 2 <= access) high++;
+        if (start_earliest[start] == start_latest[start] && access + 4 >= start_earliest[start]
+            && access <= start_earliest[start] + 5) begin
+          starts_offset_hits[int'(access - start_earliest[start])]++;
+          if (access + 1 >= start_earliest[start] && access <= start_earliest[start] + 3)
+            $display("[%0d] BIN_STARTS read in cycle %0d, %0d cycles from start %0d: %0d", cycle, access,
+                     int'(access - start_earliest[start]), start + 1, starts_read_value[index]);
+        end
+      end
+      if (low == high) starts_reads_exact++;
+      else starts_reads_open++;
+      if (starts_read_value[index] < low || starts_read_value[index] > high)
+        tb_error($sformatf(
+                 "BIN_STARTS read in cycle %0d reads %0d, the starts taken up to cycle %0d give %0d%s",
+                 access,
+                 starts_read_value[index],
+                 access - 2,
+                 low,
+                 low == high ? "" : $sformatf(" to %0d", high)
+                 ));
+    end
+    starts_read_access.delete();
+    starts_read_value.delete();
+  endfunction
+
+  function automatic void note_start(input longint unsigned earliest, input longint unsigned latest);
+    start_earliest.push_back(earliest);
+    start_latest.push_back(latest);
+    $display("[%0d] binner start %0d taken in cycle %0d%s", cycle, start_earliest.size(), earliest,
+             earliest == latest ? "" : $sformatf(" to %0d", latest));
+  endfunction
+
+  task automatic read_starts_now(input int unsigned reads);
+    logic [31:0] value;
+    repeat (reads) begin
+      reg_read(RegBinStarts, value);
+      starts_read_access.push_back(apb_first_access);
+      starts_read_value.push_back(value);
+    end
+  endtask
+
+  // Back-to-back reads, the first with its first access cycle at first_access
+  task automatic read_starts_at(input longint unsigned first_access, input int unsigned reads);
+    do @(posedge clk_i); while (cycle + 2 < first_access);
+    if (cycle + 2 != first_access)
+      tb_error($sformatf("BIN_STARTS reads aimed at cycle %0d begin in cycle %0d", first_access, cycle + 2));
+    read_starts_now(reads);
+  endtask
+
+  // Waits with the bus free for the running chain to present its last class word, which the
+  // sink holds
+  task automatic wait_last_class(input int expected_chain);
+    apb_lock.put(1);
+    do @(posedge clk_i);
+    while (!(chain_running && cls_tvalid && !cls_tready && class_words.size() + 1 == esn_sensor_class_words()));
+    apb_lock.get(1);
+    repeat (2) @(posedge clk_i);
+    if (expected_chain >= 0 && running_chain != expected_chain)
+      tb_error($sformatf("chain %0d runs, chain %0d was expected", running_chain, expected_chain));
+    if (irq_o) tb_error("irq_o still high from the chain before, so the next chain end cannot be seen");
+  endtask
+
+  // The running chain's last class word is released so that the chain ends in cycle end_cycle:
+  // the sink raises tready two cycles before, the word is taken in the next cycle and BUSY is
+  // low in the cycle after it. Returns that cycle as the sink saw it, after the end was seen.
+  task automatic release_chain(input longint unsigned end_cycle, output longint unsigned done_cycle);
+    int unsigned ends_before = chains_ended;
+    longint unsigned accepted_before = class_accept_cycle;
+    do @(posedge clk_i); while (cycle + 3 < end_cycle);
+    if (cycle + 3 != end_cycle)
+      tb_error($sformatf("release for an end in cycle %0d made in cycle %0d", end_cycle, cycle + 1));
+    #(DriveSkew);
+    class_release = 1'b1;
+    while (chains_ended == ends_before) @(posedge clk_i);
+    #(DriveSkew);
+    class_release = 1'b0;
+    done_cycle = class_accept_cycle + 1;
+    if (class_accept_cycle == accepted_before) tb_error("the chain ended before its last class word was taken");
+    if (done_cycle != end_cycle || chain_end_cycle != done_cycle)
+      tb_error($sformatf("last class word taken in cycle %0d for an end in cycle %0d, irq_o rose in cycle %0d",
+                         class_accept_cycle, end_cycle, chain_end_cycle));
+  endtask
+
+  // Ends the running chain with BIN_STARTS read back to back around its end. When a request
+  // waits, the binner's start is taken in the end cycle itself, the first with BUSY low.
+  task automatic end_chain_with_reads(input bit request_waits);
+    longint unsigned end_cycle = cycle + 14;
+    longint unsigned done_cycle;
+    int phase = request_waits ? start_sweeps % 3 : 0;
+    if (request_waits) start_sweeps++;
+    fork
+      release_chain(end_cycle, done_cycle);
+      read_starts_at(end_cycle - 4 + longint'(phase), 6);
+    join
+    if (request_waits) note_start(done_cycle, done_cycle);
+    check_starts_reads();
+  endtask
+
+  // Gives the bus to the chain end handler and takes it back once it has cleared the interrupt
+  task automatic yield_bus();
+    apb_lock.put(1);
+    repeat (4) @(posedge clk_i);
+    apb_lock.get(1);
+  endtask
+
+  // BIN_STATUS and BIN_STARTS read in turn until the sets in full_bits show as full
+  task automatic wait_sets_full(input logic [31:0] full_bits);
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      repeat (8) @(posedge clk_i);
+      reg_read(RegBinStatus, status);
+      read_starts_now(1);
+      polls++;
+    end while ((status & full_bits) != full_bits && polls < SweepLimit);
+    if ((status & full_bits) != full_bits)
+      tb_error($sformatf("BIN_STATUS 0x%08x, sets 0x%08x never showed as full", status, full_bits));
+  endtask
+
+  // One inference from a short stream, closed by a marker. Returns the set it fills.
+  task automatic bin_inference(input int unsigned stream_seed, output logic [31:0] full_bit);
+    int unsigned waiting = esn_sensor_pending();
+    full_bit = BinSet0Full << (esn_sensor_window_status() >> 16 & 1);
+    run_stream(stream_spec, stream_seed);
+    if (esn_sensor_pending() != waiting) tb_error("the stream went past its inference");
+    close_inference();
+    if (esn_sensor_pending() != waiting + 1) tb_error("the closing marker did not end the inference");
+  endtask
+
+  task automatic start_apb_chain();
+    read_starts_now(2);
+    reg_write(RegCtrl, CtrlStart);
+    read_starts_now(3);
+  endtask
+
+  // A chain over APB that ends while both sets wait for their chains, then the two binner
+  // chains back to back, each starting in the end cycle of the one before
+  task automatic starts_behind_apb_chain(input int unsigned stream_seed);
+    logic [31:0] full[2];
+    start_apb_chain();
+    bin_inference(stream_seed, full[0]);
+    bin_inference(stream_seed + 1, full[1]);
+    wait_sets_full(full[0] | full[1]);
+    if (esn_sensor_pending() != 2) tb_error($sformatf("%0d inferences wait, expected 2", esn_sensor_pending()));
+    wait_last_class(ApbChain);
+    end_chain_with_reads(1'b1);
+    yield_bus();
+    wait_last_class(full[0] == BinSet0Full ? 0 : 1);
+    end_chain_with_reads(1'b1);
+    yield_bus();
+    wait_last_class(full[1] == BinSet0Full ? 0 : 1);
+    end_chain_with_reads(1'b0);
+    yield_bus();
+  endtask
+
+  // START written with its pready cycle offset cycles from the end of an APB chain behind which
+  // a request waits. Only a START in the end cycle itself is taken, and the request then waits
+  // for the end of that chain.
+  task automatic start_against_request(input int offset, input int unsigned stream_seed);
+    logic [31:0] full;
+    longint unsigned end_cycle;
+    longint unsigned done_cycle;
+    longint unsigned pready_cycle;
+    int unsigned started = chains_started;
+    bit apb_taken;
+    start_apb_chain();
+    bin_inference(stream_seed, full);
+    wait_sets_full(full);
+    wait_last_class(ApbChain);
+    end_cycle = cycle + 16;
+    fork
+      release_chain(end_cycle, done_cycle);
+      begin
+        do @(posedge clk_i); while (cycle + 3 < end_cycle + longint'(offset));
+        reg_write(RegCtrl, CtrlStart);
+        pready_cycle = start_write_cycle;
+        read_starts_now(4);
+      end
+    join
+    if (pready_cycle != end_cycle + longint'(offset))
+      tb_error($sformatf("START aimed at cycle %0d has its pready cycle in %0d", end_cycle + longint'(offset),
+                         pready_cycle));
+    apb_taken = pready_cycle == done_cycle;
+    if (!apb_taken) note_start(done_cycle, done_cycle);
+    check_starts_reads();
+    yield_bus();
+    while (chains_started == started + 1) @(posedge clk_i);
+    if ((running_chain == ApbChain) != apb_taken)
+      tb_error($sformatf("START in cycle %0d against a chain end in cycle %0d: chain %0d started", pready_cycle,
+                         done_cycle, running_chain));
+    $display("[%0d] START %0d cycles from the chain end: chain %0d started", cycle, offset, running_chain);
+    if (apb_taken) begin
+      apb_race_wins++;
+      wait_last_class(ApbChain);
+      end_chain_with_reads(1'b1);
+      yield_bus();
+    end else begin
+      apb_race_losses++;
+    end
+    wait_last_class(full == BinSet0Full ? 0 : 1);
+    end_chain_with_reads(1'b0);
+    yield_bus();
+  endtask
+
+  // A request served from idle as soon as its set is full. The interface places that start no
+  // earlier than the last write response of the scan and before the chain's first descriptor
+  // read, and the reads run over the whole span.
+  task automatic start_from_idle(input int unsigned stream_seed);
+    logic [31:0] full;
+    int unsigned started = chains_started;
+    full = BinSet0Full << (esn_sensor_window_status() >> 16 & 1);
+    read_starts_now(2);
+    fork
+      begin
+        run_stream(stream_spec, stream_seed);
+        close_inference();
+      end
+      while (!(chains_started > started && cycle > chain_first_read_cycle + 8)) read_starts_now(1);
+    join
+    if (running_chain != (full == BinSet0Full ? 0 : 1))
+      tb_error($sformatf("chain %0d started from idle, expected the chain of set mask 0x%0x", running_chain, full));
+    if (response_before_start == 0 || response_before_start >= chain_first_read_cycle)
+      tb_error($sformatf("no scan write response before the descriptor read in cycle %0d", chain_first_read_cycle));
+    note_start(response_before_start, chain_first_read_cycle - 1);
+    check_starts_reads();
+    wait_last_class(running_chain);
+    end_chain_with_reads(1'b0);
+    yield_bus();
+  endtask
+
+  // BIN_STARTS read in the cycles around binner starts: the first after reset and the second
+  // straight after it, each behind a running chain, a START written in and next to the cycle of
+  // a start, and a start from idle. APB starts must not count.
+  task automatic test_bin_starts();
+    int unsigned stream_seed = seed;
+    program_binner();
+    bus_write(RegChainBase, chain_base[ApbChain]);
+    enable_binner();
+    class_hold_last = 1'b1;
+    class_release = 1'b0;
+    apb_lock.get(1);
+
+    starts_behind_apb_chain(stream_seed);
+    stream_seed += 2;
+    start_from_idle(stream_seed++);
+    for (int offset = -1; offset <= 1; offset++) start_against_request(offset, stream_seed++);
+    starts_behind_apb_chain(stream_seed);
+    stream_seed += 2;
+
+    apb_lock.put(1);
+    class_hold_last = 1'b0;
+    wait_chains_done();
+    check_binner_idle("after the starts");
+    if (start_earliest.size() != binner_starts)
+      tb_error($sformatf("%0d binner starts placed, %0d binner chains seen", start_earliest.size(), binner_starts));
+    foreach (starts_offset_hits[offset])
+      $display("[%0d] %0d BIN_STARTS reads %0d cycles from a start", cycle, starts_offset_hits[offset], offset);
+    $display("[%0d] %0d BIN_STARTS reads exact, %0d within a start's span; START taken against a request %0d times, refused %0d times",
+             cycle, starts_reads_exact, starts_reads_open, apb_race_wins, apb_race_losses);
+    for (int offset = -1; offset <= 3; offset++)
+      if (!starts_offset_hits.exists(offset))
+        tb_error($sformatf("no BIN_STARTS read %0d cycles from a start of known cycle", offset));
+    if (apb_race_wins == 0 || apb_race_losses == 0) tb_error("START never met a request in the end cycle and next to it");
+  endtask
+
   // Register accesses against the cycle in which a binner chain ends. The chain ends when its
   // last class word is taken, which the sink releases at a chosen edge, and each trial reads
   // RES_CHAINS or clears RESULT a few cycles before, in or after that cycle. RESULT is left set
@@ -1748,6 +2048,14 @@ module tb_esn_sensor;
     stopped_layers_expected = -1;
     apb_first_access = 0;
     start_write_cycle = 0;
+    starts_reads_exact = 0;
+    starts_reads_open = 0;
+    start_sweeps = 0;
+    apb_race_wins = 0;
+    apb_race_losses = 0;
+    class_accept_cycle = 0;
+    scan_response_cycle = 0;
+    response_before_start = 0;
 
     // Plusargs
     if (!$value$plusargs("test=%s", test_kind)) test_kind = "stream";
@@ -1806,6 +2114,7 @@ module tb_esn_sensor;
       "class_error": test_class_read_error();
       "abort_scan": test_abort_scan();
       "result_race": test_result_race();
+      "bin_starts": test_bin_starts();
       "header": begin
         apb_lock.get(1);
         check_register_header(1'b1);

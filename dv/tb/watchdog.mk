@@ -128,6 +128,7 @@ WATCHDOG_sensor_counters_live := 248000
 WATCHDOG_sensor_result_race := 228000
 WATCHDOG_sensor_header := 5000
 WATCHDOG_sensor_class_read_error := 109000
+WATCHDOG_sensor_bin_starts := 109000
 
 # esn_sensor long list
 WATCHDOG_sensor_map_128 := 618000
