@@ -702,6 +702,18 @@ compared with the model. ``sensor_counters_live`` also compares them every
 waits, ``BIN_STARTS`` is skipped while a start may be on its way, and a
 waiting inference must show a full set.
 
+``sensor_bin_starts`` reads ``BIN_STARTS`` back to back around binner starts
+and checks every read against the starts taken up to two cycles before its
+first access cycle. A request waits behind a chain whose last class word the
+sink holds, so its start is taken in the cycle after that word is accepted.
+We cover the first start after reset, the second set's start right after the
+first chain, a ``START`` one cycle before, in and one cycle after that cycle
+(only the one in it is taken), and a start from idle, which the interface
+places only between the scan's last write response and the chain's first
+descriptor read. The test fails unless some reads began one cycle before to
+three cycles after a start, and the reads after each ``START`` show that APB
+starts are not counted.
+
 The binner's unit testbench (``dv/unit/binner/tb_binner.sv``, ``make
 unit-binner``) stands in for the core. It takes the binner's start requests at
 random, ends chains with random register values and error codes, with a
@@ -893,6 +905,7 @@ end cycle
 ``START`` against a request   ``sensor_race``: a set fills while an   ``make test-sensor``
                               APB chain runs, and ``START`` at seven
                               offsets around the last class word
+``BIN_STARTS`` step cycle     ``sensor_bin_starts`` (above)           ``make test-sensor``
 Class counts                  every chain with a classifier layer     ``make test-sensor``;
                                                                       ``make test-sensor-long``
 Deep chain on the binner      ``sensor_deep`` (three layers, 5 x 5    ``make test-sensor-long``

@@ -368,5 +368,4 @@ the fire stage is the worst path left.
 | Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.035 of the peak (20,417 cycles) and at 95% 0.174 (20,482 cycles), from `make test-sparsity` on the row walker change before the timing changes were merged. Pair changes take 32% of SPU cycles at 99% and the S-Buffer read port bounds them (about 21 read cycles per pair). SPU utilization fell from 0.697 to 0.637 at 95% and from 0.587 to 0.488 at 99%, because the same work now takes fewer busy cycles and the SPUs wait for window items instead. |
 | The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
 | Writes of the binner's settings take effect at the next scan only | Each scan takes its own copy of `BIN_SHAPE`, the set bases and `BIN_T_STRIDE` when it starts, so that a write after a disable cannot move a scan still under way past its region. Software has no status bit that shows when that scan has ended. |
-| No test checks the exact cycle at which `BIN_STARTS` steps | The specification says the count steps one cycle after the start. No sensor test reads the register in the cycles around a start, so a count one cycle early or late is not caught. |
 | The netlist test of the release has not run on a whole top | The requirements ask that the synthesized netlist pass one top-level test and, started from X in Icarus, leave reset with every control output known. Icarus stopped on a failed allocation 40 s into compiling the 3,444,094 cells of `esn_mem` (`make gls-esn_mem`, 13.7 GB resident against the 14 GB cap), and so it did with the 3,496,953 cells of `esn_sensor` (`make gls-esn_sensor`). The group alone took 96 s and 7.41 GB (`make gls-esn_group`, which passes in 136 s at 4.6 cycles per second), so the whole top needs about 32 GB, more than the machine has. We check the two halves instead. `make gls-core-esn_mem`, the top netlist with the four groups as black boxes (221,264 cells), and `make gls-core-esn_sensor` (273,676 cells) pass, with every control output known in each of the 400 cycles after reset, `m_axi_wlast_o` and the sensor's streams included. The group check and the core check meet at the group's ports, but the black boxes drive 0 on the group's known outputs instead of the group's own values, so together they are not the whole-top check. No top-level test has run on a netlist: `make gls-tb` (`top_smoke` in Verilator) stopped on a failed allocation 58 s into the conversion of the whole `esn_mem` netlist (13.6 GB resident), and a conversion of the group netlist alone was still running after 23 minutes (5.2 GB) when it was stopped. |
