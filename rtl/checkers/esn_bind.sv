@@ -492,6 +492,8 @@ module esn_bind;
       .filter_im2col_ready      (filter_im2col_ready),
       .bundle_events            (bundle_q.events),
       .bundle_tag               (bundle_q.tag),
+      .im2col_events_s1         (im2col_event_s1),
+      .launch_im2col_tag        (launch_im2col_tag),
       .filter_accum_valid       (filter_accum_valid),
       .accum_filter_ready       (accum_filter_ready),
       .filter_accum_pair_end    (filter_accum_pair_end)

@@ -23,6 +23,8 @@ module esn_spu_chk
     input logic                                     filter_im2col_ready,
     input logic [$bits(out_event_t)*IssueWidth-1:0] bundle_events,
     input logic [            $bits(pair_tag_t)-1:0] bundle_tag,
+    input logic [$bits(out_event_t)*IssueWidth-1:0] im2col_events_s1,
+    input logic [            $bits(pair_tag_t)-1:0] launch_im2col_tag,
     // Mask filter to accumulator
     input logic                                     filter_accum_valid,
     input logic                                     accum_filter_ready,
@@ -113,6 +115,57 @@ module esn_spu_chk
     $error(
         "skid stage holds %0d events, counters say %0d", events_held, events_in_q - events_out_q
     );
+
+  // Skid stage against a reference queue
+  // The queue takes every non-empty bundle that the launch hands over and is deeper than the
+  // stage, so a bundle lost, repeated, reordered or changed in the stage shows at the filter.
+  localparam int unsigned BundleWidth = IssueWidth + $bits(out_event_t) * IssueWidth + 1
+      + $bits(pair_tag_t);
+  localparam int unsigned RefDepth = 4;
+
+  logic [RefDepth-1:0][BundleWidth-1:0] ref_bundle_q;
+  logic [1:0] ref_head_q;
+  logic [2:0] ref_count_q;
+  logic ref_push;
+  logic [BundleWidth-1:0] offered_bundle;
+
+  assign ref_push = launch_im2col_valid && im2col_launch_ready
+      && (im2col_event_valid_s1 != '0 || launch_im2col_pair_end);
+  assign offered_bundle = {bundle_event_valid, bundle_events, bundle_pair_end, bundle_tag};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || core_all_clear_i) begin
+      ref_head_q  <= '0;
+      ref_count_q <= '0;
+    end else begin
+      if (ref_push && ref_count_q < 3'(RefDepth)) begin
+        ref_bundle_q[ref_head_q+ref_count_q[1:0]] <= {
+          im2col_event_valid_s1, im2col_events_s1, launch_im2col_pair_end, launch_im2col_tag
+        };
+      end
+      if (filter_accept) ref_head_q <= ref_head_q + 1'b1;
+      ref_count_q <= ref_count_q + 3'(ref_push) - 3'(filter_accept && ref_count_q != '0);
+    end
+  end
+
+  skid_holds_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i) ref_count_q <= 3'd2)
+  else $error("skid stage took %0d bundles not yet passed on", ref_count_q);
+
+  skid_ready_while_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      im2col_launch_ready == (ref_count_q < 3'd2))
+  else $error("skid ready %0b with %0d bundles held", im2col_launch_ready, ref_count_q);
+
+  skid_offers_while_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      bundle_valid_q == (ref_count_q != '0))
+  else $error("skid valid %0b with %0d bundles held", bundle_valid_q, ref_count_q);
+
+  skid_bundle_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+      filter_accept && ref_count_q != '0 |-> offered_bundle == ref_bundle_q[ref_head_q])
+  else $error("skid stage passed on a bundle out of order or changed");
 
   // Pair ends reach the accumulator once each and in bounded time
   pair_end_not_duplicated :
