@@ -266,4 +266,60 @@ module esn_launch_chk
   ) |-> popped_q)
   else $error("launch beat without popped heads");
 
+  // Bounded progress
+  // Once every stream has shown a live head's position or passed it, at most Heads - 1 heads
+  // of each stream lie below it, and every load with a valid tag that does not take it takes
+  // Heads of them. We follow the front head of each stream and count those loads.
+  localparam int unsigned LoadBound = (Heads - 1) * Streams / Heads + 1;
+
+  logic progress_load;
+
+  assign progress_load = (!launch_im2col_valid_o || im2col_launch_ready_i)
+      && fetch_launch_tag_valid_i;
+
+  for (genvar s = 0; s < Streams; s++) begin : gen_progress
+    logic       front_live;
+    logic       front_passed;
+    logic       following_q;
+    logic [3:0] loads_q;
+
+    assign front_live = fetch_launch_head_valid_i[s][0] && !fetch_launch_head_i[s][0].end_of_pair;
+
+    always_comb begin
+      front_passed = 1'b1;
+      for (int t = 0; t < Streams; t++) begin
+        logic open;
+        logic passed;
+        open = 1'b1;
+        passed = 1'b0;
+        for (int i = 0; i < Heads; i++) begin
+          if (fetch_launch_head_valid_i[t][i] && open) begin
+            if (fetch_launch_head_i[t][i].end_of_pair
+                || fetch_launch_head_i[t][i].pos >= fetch_launch_head_i[s][0].pos) begin
+              passed = 1'b1;
+            end
+            if (fetch_launch_head_i[t][i].end_of_pair) open = 1'b0;
+          end
+        end
+        front_passed &= passed;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || core_all_clear_i) begin
+        following_q <= 1'b0;
+        loads_q <= '0;
+      end else if (following_q || (front_live && front_passed)) begin
+        following_q <= launch_fetch_pop_o[s] == '0;
+        loads_q <= launch_fetch_pop_o[s] != '0 ? '0 : loads_q + 4'(progress_load);
+      end
+    end
+
+    head_taken_within_loads :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || core_all_clear_i)
+        (following_q || (front_live && front_passed)) && progress_load
+        && launch_fetch_pop_o[s] == '0 |-> 32'(loads_q) + 1 < LoadBound)
+    else $error("stream %0d front head not taken within %0d loads", s, LoadBound);
+  end
+
 endmodule

@@ -5,6 +5,8 @@ module esn_launch_formal
     parameter int unsigned Streams = 4,
     parameter bit CheckItem = 1'b1,
     parameter bit CheckOrder = 1'b0,
+    parameter bit CheckProgress = 1'b0,
+    parameter int unsigned ReadyWait = 2,
     parameter int unsigned OrderPair = 0
 ) (
     input logic                                        clk_i,
@@ -300,6 +302,189 @@ module esn_launch_formal
         if (event_valid[OrderPair+1]) begin
           assert (event_valid[OrderPair] && event_pos[OrderPair] < event_pos[OrderPair+1]);
         end
+      end
+    end
+  end else if (CheckProgress) begin : gen_progress
+    // Bounded progress of one tracked head
+    // Fairness: the output is never stalled for more than ReadyWait cycles in a row, and the
+    // tag stays valid and no clear comes while the tracked head waits. The head is tracked from
+    // a cycle in which every stream has shown its position or passed it, that is, shows a live
+    // head at or above it or its pair end. From then on no entry of the pair can arrive below it,
+    // at most Heads - 1 heads of each stream lie below it, and every load that does not take it
+    // takes Heads of them (Heads distinct positions). So it is taken within LoadBound loads, and
+    // it leaves within CycleBound cycles of the tracking cycle (cycle 0).
+    localparam int unsigned BelowBound = (Heads - 1) * Streams;
+    localparam int unsigned LoadBound = BelowBound / Heads + 1;
+    localparam int unsigned CycleBound = (LoadBound + 1) * (ReadyWait + 1) - 1;
+
+    typedef logic [4:0] small_count_t;
+    typedef logic [7:0] cycle_count_t;
+
+    logic [StreamWidth-1:0] track_stream_q;
+    logic [1:0] stall_q;
+    logic out_load;
+
+    always_ff @(posedge clk_i) track_stream_q <= track_stream_q;
+    always_comb assume (32'(track_stream_q) < Streams);
+
+    // Pops stay within the visible heads, as launch_handshake proves
+    always_comb begin
+      for (int s = 0; s < Streams; s++) begin
+        if (rst_n_q && pop[s] != 2'd0) assume (head_valid[s][pop[s]-2'd1]);
+      end
+    end
+
+    // Downstream takes a beat within ReadyWait cycles
+    assign out_load = !out_valid || ready_i;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_n_q) stall_q <= '0;
+      else stall_q <= out_valid && !ready_i ? stall_q + 2'd1 : '0;
+    end
+
+    always_comb begin
+      if (rst_n_q && out_valid && 32'(stall_q) == ReadyWait) assume (ready_i);
+    end
+
+    // Heads of the pair below a position, and whether every stream has shown it or passed it
+    function automatic small_count_t count_below(stream_entry_t [Streams-1:0][Heads-1:0] fifo,
+                                                 logic [Streams-1:0][1:0] count,
+                                                 stream_pos_t pos);
+      small_count_t below;
+      below = '0;
+      for (int s = 0; s < Streams; s++) begin
+        logic open;
+        open = 1'b1;
+        for (int n = 0; n < Heads; n++) begin
+          if (2'(n) < count[s] && open) begin
+            if (fifo[s][n].end_of_pair) open = 1'b0;
+            else if (fifo[s][n].pos < pos) below += small_count_t'(1);
+          end
+        end
+      end
+      return below;
+    endfunction
+
+    function automatic logic all_shown(stream_entry_t [Streams-1:0][Heads-1:0] fifo,
+                                       logic [Streams-1:0][1:0] count, stream_pos_t pos);
+      logic shown;
+      shown = 1'b1;
+      for (int s = 0; s < Streams; s++) begin
+        logic open;
+        logic passed;
+        open = 1'b1;
+        passed = 1'b0;
+        for (int n = 0; n < Heads; n++) begin
+          if (2'(n) < count[s] && open) begin
+            if (fifo[s][n].end_of_pair || fifo[s][n].pos >= pos) passed = 1'b1;
+            if (fifo[s][n].end_of_pair) open = 1'b0;
+          end
+        end
+        shown &= passed;
+      end
+      return shown;
+    endfunction
+
+    // Tracked head
+    // waiting: not yet taken into a beat; taken: in the output register until it is accepted.
+    logic waiting_q;
+    logic taken_q;
+    logic [1:0] index_q;
+    stream_pos_t item_pos_q;
+    small_count_t loads_q;
+    cycle_count_t cycles_q;
+    logic track_start;
+    logic waiting;
+    logic [1:0] index;
+    small_count_t loads;
+    cycle_count_t cycles;
+    logic head_live;
+    logic popped;
+
+    always_comb begin
+      head_live = 32'(track_slot_i) < Heads && track_slot_i < count_q[track_stream_q];
+      for (int n = 0; n < Heads; n++) begin
+        if (2'(n) <= track_slot_i && fifo_q[track_stream_q][n].end_of_pair) head_live = 1'b0;
+      end
+    end
+
+    assign track_start = rst_n_q && !clear_i && track_i && !waiting_q && !taken_q && head_live
+        && tag_valid_i && all_shown(fifo_q, count_q, fifo_q[track_stream_q][track_slot_i].pos);
+    assign waiting = track_start || waiting_q;
+    assign index = track_start ? track_slot_i : index_q;
+    assign loads = track_start ? '0 : loads_q;
+    assign cycles = track_start ? '0 : cycles_q;
+    assign popped = pop[track_stream_q] > index;
+
+    always_comb begin
+      if (rst_n_q && (waiting || taken_q)) assume (!clear_i);
+      if (rst_n_q && waiting) assume (tag_valid_i);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_n_q || clear_i) begin
+        waiting_q <= 1'b0;
+        taken_q <= 1'b0;
+      end else begin
+        if (track_start) item_pos_q <= fifo_q[track_stream_q][track_slot_i].pos;
+        if (waiting || taken_q) cycles_q <= cycles + cycle_count_t'(1);
+        if (waiting) begin
+          index_q <= index - pop[track_stream_q];
+          loads_q <= loads + small_count_t'(out_load);
+          if (popped) begin
+            waiting_q <= 1'b0;
+            taken_q <= 1'b1;
+          end else begin
+            waiting_q <= 1'b1;
+          end
+        end
+        if (taken_q && ready_i) taken_q <= 1'b0;
+      end
+    end
+
+    // The head is taken within LoadBound loads and leaves by cycle CycleBound
+    always_comb begin
+      if (rst_n_q && !clear_i) begin
+        if (waiting && out_load && !popped) assert (32'(loads) + 1 < LoadBound);
+        if (waiting || taken_q) assert (32'(cycles) <= CycleBound);
+        if (waiting) assert (32'(cycles) < CycleBound);
+        if (taken_q && 32'(cycles) == CycleBound) assert (out_valid && ready_i);
+      end
+    end
+
+`ifdef ESN_COVER
+    // Reachability: the head is taken by the last load the bound allows, and a taken head
+    // leaves after the longest stall
+    always_comb begin
+      cover (rst_n_q && !clear_i && waiting && out_load && popped
+             && 32'(loads) + 1 == LoadBound);
+      cover (rst_n_q && !clear_i && taken_q && ready_i && 32'(stall_q) == ReadyWait);
+    end
+`endif
+
+    // Induction helpers
+    // The stall count stays within its bound, the cycles spent are within the loads and the
+    // current stall, a waiting head sits at its index with every stream still past it and
+    // fewer heads below it for every load spent, and a taken head is in the output register.
+    always_comb begin
+      if (rst_n_q && !clear_i) begin
+        assert (32'(stall_q) <= ReadyWait);
+        if (waiting_q || taken_q) begin
+          assert (32'(cycles_q) <= 32'(loads_q) * (ReadyWait + 1) + 32'(stall_q));
+          assert (32'(loads_q) <= LoadBound);
+        end
+        if (waiting_q) begin
+          assert (!taken_q);
+          assert (index_q < count_q[track_stream_q]);
+          assert (fifo_q[track_stream_q][index_q].pos == item_pos_q);
+          for (int n = 0; n < Heads; n++) begin
+            if (2'(n) <= index_q) assert (!fifo_q[track_stream_q][n].end_of_pair);
+          end
+          assert (all_shown(fifo_q, count_q, item_pos_q));
+          assert (32'(count_below(fifo_q, count_q, item_pos_q)) + Heads * 32'(loads_q)
+                  <= BelowBound);
+        end
+        if (taken_q) assert (out_valid);
       end
     end
   end else begin : gen_handshake
