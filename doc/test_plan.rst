@@ -1050,9 +1050,18 @@ task with its result and time. A task in ``bmc`` mode would be printed as
 bounded with its depth and fails the target. There are none.
 
 The harnesses drive the units at their ports, at four streams and two
-contexts where the unit has those parameters. Every RAM is replaced by the
-stand-in ``dv/formal/common/esn_ram_1r1w.sv``, which keeps one word at an
-address the harness chooses and returns free data from every other address.
+contexts where the unit has those parameters, with two exceptions. The
+skid stage between im2col and the mask filter is written inline in
+``esn_spu``, so its harness drives the whole SPU at the package sizes and
+reads the fetch unit, the launch, the mask filter and the accumulator as
+black boxes (``--blackboxed-module``), which ``cutpoint -blackbox`` then
+removes. Their outputs become free in every cycle, so the stage sees any
+launch beat and any filter ready, and only the stage and the
+combinational im2col units are left to prove. The launch progress task
+runs at three streams, because its induction step at four streams takes
+minutes (see below). Every RAM is replaced by the stand-in
+``dv/formal/common/esn_ram_1r1w.sv``, which keeps one word at an address
+the harness chooses and returns free data from every other address.
 Where the harness names one slice of the word, the other slices keep
 nothing and read free data as well. Every tracked position, word, stream,
 column and item is a register with a free initial value that never
@@ -1111,11 +1120,26 @@ Task                          Property                                          
 ``launch_order_first``        A beat is not empty, and its second event lies      1
                               above its first.
 ``launch_order_second``       The third event of a beat lies above its second.    1
+``launch_progress``           At three streams. A live head is tracked from a     1
+                              cycle in which every stream shows a live head at
+                              or above its position, or its pair end. With the
+                              output stalled for at most two cycles in a row
+                              and the tag valid while the head waits, the head
+                              is taken into a beat within three loads and its
+                              beat is accepted by cycle 11, counting the
+                              tracking cycle as cycle 0.
 ``im2col``                    For every position, kernel column, pad, stride      1
                               and output width up to 128, the event is kept
                               exactly when ``x + pad - kc`` is non-negative,
                               stride-aligned and below the output width, with
                               that column, its own row and its column vector.
+``skid_bundles``              Every bundle taken from im2col with an event or a   2
+                              pair end reaches the mask filter whole, once and
+                              in order, and the others are dropped. The stage
+                              holds at most two bundles, is ready exactly
+                              while it holds fewer, offers a bundle exactly
+                              while it holds one, keeps it unchanged until it
+                              is taken, and is empty after a clear.
 ``mask_filter_hits``          The tracked event, at a tracked output position,    4
                               leaves exactly when that position has a mask
                               entry since its slot's tile start, once, with
@@ -1150,6 +1174,11 @@ Task                          Property                                          
                               slot is offered and after the last beat.
 ``launch_cover``              The tracked item leaves third in a beat that        12
                               closes its pair.
+``launch_progress_cover``     The tracked head is taken by the third load, and    10
+                              a taken head leaves after a two-cycle stall.
+``skid_cover``                The stage fills while the filter stalls, and a      8
+                              tracked bundle that waited behind another leaves
+                              and the stage drains.
 ``mask_filter_cover``         The tracked event leaves, after a held output,      16
                               as the third entry of its tile.
 ``accum_issue_cover``         The tracked event's column leaves in a split,       16
@@ -1180,6 +1209,34 @@ cycles fails) and none added (a write without a hit fails). Back-to-back
 hits on one row and the forwarding paths are inside that, because the
 bundles are free in every cycle.
 
+The progress bound comes from the launch's selection rule. Take H = 3
+heads per stream and S streams. Once every stream shows a live head at or
+above the tracked position p, or its pair end, no entry of the pair can
+arrive below p, because each stream ascends, and at most H - 1 heads of
+each stream lie below p. A load with a valid tag takes the H lowest
+distinct positions that every stream has shown, so each load that does
+not take the tracked head takes at least H heads below p. The head is
+therefore taken within L = floor((H - 1) S / H) + 1 loads. With the output
+stalled for at most N cycles in a row, the k-th load comes by cycle
+k (N + 1) - 1, and the beat with the head is accepted within N + 1 cycles
+of its load, so the head leaves by cycle (L + 1)(N + 1) - 1. The task takes
+N = 2, which gives three loads and cycle 11 at three streams, the same at
+four, and six loads and cycle 20 at the eight streams of the design. Its
+induction helpers say exactly this: the heads below p plus H for every
+load spent never exceed (H - 1) S, and the cycles spent never exceed the
+loads times N + 1 plus the current stall. The bound starts when every
+stream has passed the head. How long the decoders take to get there
+depends on the rows being decoded, and no proof bounds it.
+
+The same progress task at four streams (``-G Streams=4``, run by hand
+with ``sby`` and not part of ``make formal``) was proved by k-induction at
+depth 1 in 183 s at a load average near 6, and an earlier form of it took
+447 s near 14. That is far over the minute we allow a task, so
+``make formal`` runs three streams. The cover task at three streams does
+not reach the exact cycle bound: a cover of the head leaving at cycle 11
+was still searching at depth 13 after five minutes and was replaced by
+the two covers in the table.
+
 To check that the launch and issue properties can fail, a few faults were
 put into copies of the units and run in ``bmc`` mode. A rank adder that
 drops a carry broke the launch item's position at step 3, and a leader that
@@ -1190,43 +1247,70 @@ bundle, and one that takes a bare pair end before the entries ahead of it
 broke the issue counts at steps 3, 2 and 3. These runs are not part of
 ``make formal``.
 
+The skid and progress tasks were checked the same way, each fault in a
+scratch copy of the RTL, run in ``bmc`` mode with the harness's induction
+helpers removed, so that a failure comes from a stated property. In
+``esn_spu.sv``, run on ``skid_bundles`` to depth 10, every fault failed,
+each at the first step where it shows. A push into a
+held stage that leaves the spare empty (a lost bundle) broke the ready
+rule at step 3, and so did a spare that is not cleared when it moves up
+(a repeated bundle), at step 4. A push that swaps the new bundle with the
+held one and an output register reloaded while stalled both broke the
+hold rule at step 3. Taking empty bundles broke the offer rule and the
+empty bundle rule at step 2, as did the fault of mutant row m80, and the
+fault of row m79 broke the clear rule at step 0. In ``esn_launch.sv``,
+run on ``launch_progress`` to depth 14, a launch that takes one position per
+load, one that loads only into an empty output register and one that
+never counts a stream showing its pair end as passed each broke the load
+bound at step 4.
+
+The new checker assertions were tried in simulation too. With the swap
+fault in a scratch copy of ``esn_spu.sv``, ``make unit-spu`` stopped on
+``skid_bundle_in_order``. With the fault of one position per load,
+``make unit-launch`` was stopped by the testbench's own reference first,
+so ``head_taken_within_loads`` was tried with its bound lowered to two
+loads in a scratch copy of the checker instead, and it failed in
+``make unit-launch``, which shows that it follows heads and counts loads
+there.
+
 Results
 ~~~~~~~
 
-The results below are from one run of ``make formal JOBS=3`` on the
-shared 8-core machine, with testbench builds, simulations, synthesis and a
-layout running beside it (a load average between 20 and 28). Every
-task passed, and the whole run took 286 s of wall-clock time. A task's time
-is its own wall-clock time under that load and grows with it. The launch
-tasks, the slowest, took under two minutes each at a load average near 10
-and up to about eight minutes, in earlier forms, near 40.
+The results below are from one run of ``make formal JOBS=2`` on the
+shared 8-core machine, with other builds and proofs running beside it (a
+load average between 5 and 8). Every task passed, and the whole run took
+166 s of wall-clock time. A task's time is its own wall-clock time under
+that load and grows with it. An earlier run of the fourteen older tasks
+with ``JOBS=3`` at a load average between 20 and 28 took 286 s, with
+``launch_item`` at 187 s.
 
-========================  ==========  ====================================================
-Task                      Time limit  Result
-========================  ==========  ====================================================
-``launch_item``           600 s       proved by k-induction at depth 1 in 187 s
-``launch_handshake``      600 s       proved by k-induction at depth 1 in 27 s
-``launch_order_first``    600 s       proved by k-induction at depth 1 in 47 s
-``launch_order_second``   600 s       proved by k-induction at depth 1 in 145 s
-``launch_cover``          600 s       cover reached within depth 12 (13 s)
-``im2col``                600 s       proved by k-induction at depth 1 in 3 s
-``mask_filter_hits``      600 s       proved by k-induction at depth 4 in 34 s
-``mask_filter_cover``     600 s       covers reached within depth 16 (27 s)
-``accum_issue_columns``   600 s       proved by k-induction at depth 2 in 58 s
-``accum_issue_cover``     600 s       covers reached within depth 16 (29 s)
-``accum_lanes_sums``      600 s       proved by k-induction at depth 3 in 108 s
-``accum_lanes_gating``    600 s       proved by k-induction at depth 20 in 34 s
-``commit_order_order``    600 s       proved by k-induction at depth 6 in 82 s
-``commit_order_cover``    600 s       cover reached within depth 24 (32 s)
-========================  ==========  ====================================================
+=========================  ==========  ====================================================
+Task                       Time limit  Result
+=========================  ==========  ====================================================
+``launch_item``            600 s       proved by k-induction at depth 1 in 64 s
+``launch_handshake``       600 s       proved by k-induction at depth 1 in 11 s
+``launch_order_first``     600 s       proved by k-induction at depth 1 in 16 s
+``launch_order_second``    600 s       proved by k-induction at depth 1 in 44 s
+``launch_progress``        600 s       proved by k-induction at depth 1 in 22 s
+``launch_cover``           600 s       cover reached within depth 12 (8 s)
+``launch_progress_cover``  600 s       covers reached within depth 10 (7 s)
+``im2col``                 600 s       proved by k-induction at depth 1 in 1 s
+``skid_bundles``           600 s       proved by k-induction at depth 2 in 2 s
+``skid_cover``             600 s       covers reached within depth 8 (2 s)
+``mask_filter_hits``       600 s       proved by k-induction at depth 4 in 15 s
+``mask_filter_cover``      600 s       covers reached within depth 16 (14 s)
+``accum_issue_columns``    600 s       proved by k-induction at depth 2 in 23 s
+``accum_issue_cover``      600 s       covers reached within depth 16 (10 s)
+``accum_lanes_sums``       600 s       proved by k-induction at depth 3 in 40 s
+``accum_lanes_gating``     600 s       proved by k-induction at depth 20 in 14 s
+``commit_order_order``     600 s       proved by k-induction at depth 6 in 24 s
+``commit_order_cover``     600 s       cover reached within depth 24 (14 s)
+=========================  ==========  ====================================================
 
-A second run right after it, at a load average between 20 and 24, passed
-every task as well and took 261 s, with ``launch_item`` at 174 s.
-
-At about five minutes with three jobs the target fits in the ten minutes
-that CI aims at, with the margin shrinking as the machine fills up. The
-longest task, ``launch_item``, is the one to watch, because every task must
-end within its 600 s limit or the target fails.
+The target fits in the ten minutes that CI aims at, with the margin
+shrinking as the machine fills up. The longest task, ``launch_item``, is
+the one to watch, because every task must end within its 600 s limit or
+the target fails.
 
 The mask filter's earlier counterexamples came from the harness, not from
 the gap between a tile's last entry and its first event. The harness let
@@ -1254,10 +1338,13 @@ launch's output register, and im2col is combinational behind it. The
 and keeps exactly the events whose column lies in the output map. The gap
 decoders keep only positions whose output column lies in the map, so in
 the design im2col drops nothing, and ``im2col_keeps_every_event`` in
-``esn_spu_chk`` checks this at every SPU in every simulation. The skid
-stage between im2col and the mask filter is in no proof.
-``skid_conserves_events`` and the pair-end checks of ``esn_spu_chk`` count
-its events in and out in every SPU simulation.
+``esn_spu_chk`` checks this at every SPU in every simulation.
+``skid_bundles`` shows that the skid stage behind im2col passes every
+bundle with an event or a pair end to the mask filter whole, once and in
+order. ``esn_spu_chk`` checks the same against a reference queue in every
+SPU simulation (``skid_bundle_in_order``, ``skid_holds_two``,
+``skid_ready_while_free``, ``skid_offers_while_held``), besides counting
+its events (``skid_conserves_events``).
 
 ``mask_filter_hits`` shows that the event then passes exactly when its
 output position is retained (has a mask entry) and carries that entry's
@@ -1280,6 +1367,15 @@ where the table says otherwise.
 Part                Assumption                                  Where it is checked
 ==================  ==========================================  ==========================================
 ``launch_item``     Pops stay within the visible heads          ``launch_handshake``
+``launch``          In the progress task, the output is         Not checked. These are the fairness
+                    stalled for at most two cycles in a row,    conditions of the bound.
+                    and the tag stays valid and no clear comes  ``esn_launch_chk``
+                    while the tracked head waits                (``head_taken_within_loads``) checks
+                                                                the load bound for each stream's
+                                                                front head in every simulation,
+                                                                counting only loads with a valid tag
+``launch``          In the progress task, pops stay within the  ``launch_handshake``
+                    visible heads
 ``launch``          Entries of a pair are strictly ascending    ``esn_launch_chk`` (``heads_ascending``,
                     per stream, within the visible heads and    ``ascending_across_pops``)
                     across pops

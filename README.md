@@ -126,8 +126,9 @@ line coverage, which includes its branch points, at its usual optimization
 when any instance of its module hit it. Lines are left out of a unit's count
 only through `dv/cover/coverage_waivers.tsv`, each range with its reason.
 `make formal` runs the SymbiYosys proofs of `dv/formal/` at four streams and
-two contexts: fourteen tasks, each capped at ten minutes, `JOBS` at a time, all
-of which must end proved or reach their covers. `make pnr-<block>` lays out
+two contexts (three streams for the launch's progress task): eighteen tasks,
+each capped at ten minutes, `JOBS` at a time, all of which must end proved or
+reach their covers. `make pnr-<block>` lays out
 one block through the OpenROAD flow and prints its figures. It is not part of
 the test command (see the known issues).
 
@@ -358,13 +359,13 @@ the fire stage is the worst path left.
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
 | Some testbench checks are weaker than they look | The structure read check of both tops takes `LAYERS_DONE` and `ERR_CODE` at each chain end. It requires every descriptor, row pointer table, mask stream and present weight block of the layers done to be read in full. It also requires the field beats of the descriptor of a layer that stopped on its descriptor or its table, and for `MASK_TABLE` one broken entry of that layer's tables. It fails a beat past a structure's end, a table, mask or weight beat requested before every field beat of its descriptor, and any read of a layer that the outcome rules out. The interface fixes no read count, so how often each structure is read is printed and not checked (`make test-top` read each once per use, except the streamed layer of `top_maps_1x1`, whose weight blocks were read four times). Only `top_next_desc_prefetch` requires one read of every descriptor (`+read_once=desc`). The reserved descriptor beats, the absent weight columns and the other structures of the layer that stopped may be read or not. The masks behind a broken table are kept within their block's stride, which is the check's own bound, and the input regions are checked only against their allocated areas. Around a chain's end the abort tests accept either outcome within four cycles. A DMA error that meets the sequencer's report cycle is tested in `unit-seq` and asserted by the sequencer checker in every simulation, but no top-level test lands one there. |
 | Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (813 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_wfetch` at 97.9% of branches. Three ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count` and of the neuron unit's saturation functions, which Verilator 5.052 does not count because they end in `return`. `top_saturation` runs the saturation arms, and the test plan gives what shows it. The test plan gives the reason for every other line and branch left. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
-| What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 31 s in `.ci/run` with `JOBS=8`). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
+| What the proofs leave out | `make formal` proves its twelve properties unbounded and reaches its six cover tasks (eighteen tasks, 166 s with `JOBS=2` at a load average of 5 to 8). The skid stage between im2col and the mask filter is proved through `esn_spu` with its other units cut out (`skid_bundles`), so it is proved against any launch beat and filter ready, but not together with its neighbours. Progress through the launch is bounded only from the cycle in which every stream has shown the tracked head's position or passed it: from then on the head leaves within three loads and by cycle 11, provided the output is never stalled for more than two cycles in a row and the tag stays valid (`launch_progress`). How long the decoders take to reach that cycle is not bounded by any proof, and the fairness conditions are assumed, not checked. The launch checker checks the load bound for each stream's front head in every simulation. `make formal` runs that task at three streams. At four streams it was proved once by hand in 183 s, which is too slow for the target, and the eight streams of the design (six loads, cycle 20) were not run. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
 | The group's setup margin depends on how its units are mapped | `make timing-model-esn_group` passes with +80 ps at WC, on a path from a layer setting input into the encoder's block offset. A report of register-to-register paths only, on the sized netlist of that run (`syn/timing.tcl` with one more `report_checks`, not a make target), puts the worst internal paths in the accumulator, from its issue queue (`head_col_valid_q` and `queue_q` of `u_issue`) into the lane RAM read data, at +152 ps. Each unit is mapped on its own, but its mapping is not fixed by its own sources, because a change in one unit of the group can change the cell count and the paths of units whose sources did not change. The group's figures hold for this design only, and the group run must be repeated after any change to the group's sources before the top figures, which take the group by its model, are trusted. Hold at BC is for information only, since the clock is ideal until the layout. |
 | `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable. The group, mapped unit by unit, now passes (`make timing-model-esn_group`, +80 ps), and the flat `make synth-esn_spu` was not repeated on the final RTL. |
 | The reset's release is timed before layout only | Recovery and removal are checked with an ideal clock, without wires and on the reset trees that the timing step builds (`BUFx4` cells with 16 loads each), not on those of a layout, and no layout of a group or a top was run. The group model's arcs at `rst_ni` are single values for any slew at the pin. Of the unit rows of the timing table only `esn_commit` was rerun with the reset timed. Its removal slack is -6 ps at BC at all 28 endpoints, from the 20 ps minimum input delay at its port, and like its hold slack it is for information only until the clock tree exists. |
 | `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. A third run at 25% with detailed placement free to move a cell across the whole core (`syn/hold_repair.tcl`) passed clock tree synthesis with 23,444 hold buffers for 1,262 endpoints, but global routing did not converge: after 84 iterations in 70 minutes, with the router turning off the clock nets' routing rules one net at a time, it still had overflow and was stopped. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
-| `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, `.ci/run` took 38 min 10 s and passed: `make lint elab` 133 s, `make test` with line and branch coverage 813 s, `make mutants` 1,313 s (all 117 rows: 104 killed, 13 proved equivalent, none waived) and `make formal` 31 s (fourteen tasks proved or covered). The five rows killed by a top-level test build a whole testbench each, and they take most of the mutants' time. Only documents changed after that run. |
+| `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, `.ci/run` took 38 min 10 s and passed: `make lint elab` 133 s, `make test` with line and branch coverage 813 s, `make mutants` 1,313 s (all 117 rows: 104 killed, 13 proved equivalent, none waived) and `make formal` 31 s (fourteen tasks proved or covered). The five rows killed by a top-level test build a whole testbench each, and they take most of the mutants' time. After that run the skid and launch progress proofs and their checker assertions were added. `.ci/run` was not repeated. `make formal JOBS=2` then took 166 s for eighteen tasks, and with the new assertions `make unit-spu` and `make unit-launch` passed, as did `make test-top` on a `COVERAGE=0` build (70 passed, `perf_target` the one known failure). `make mutants` and the coverage runs were not repeated. |
 | Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.035 of the peak (20,417 cycles) and at 95% 0.174 (20,482 cycles), from `make test-sparsity` on the row walker change before the timing changes were merged. Pair changes take 32% of SPU cycles at 99% and the S-Buffer read port bounds them (about 21 read cycles per pair). SPU utilization fell from 0.697 to 0.637 at 95% and from 0.587 to 0.488 at 99%, because the same work now takes fewer busy cycles and the SPUs wait for window items instead. |
 | The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
 | Writes of the binner's settings take effect at the next scan only | Each scan takes its own copy of `BIN_SHAPE`, the set bases and `BIN_T_STRIDE` when it starts, so that a write after a disable cannot move a scan still under way past its region. Software has no status bit that shows when that scan has ended. |
