@@ -126,8 +126,9 @@ line coverage, which includes its branch points, at its usual optimization
 when any instance of its module hit it. Lines are left out of a unit's count
 only through `dv/cover/coverage_waivers.tsv`, each range with its reason.
 `make formal` runs the SymbiYosys proofs of `dv/formal/` at four streams and
-two contexts: fourteen tasks, each capped at ten minutes, `JOBS` at a time, all
-of which must end proved or reach their covers. `make pnr-<block>` lays out
+two contexts (three streams for the launch's progress task): eighteen tasks,
+each capped at ten minutes, `JOBS` at a time, all of which must end proved or
+reach their covers. `make pnr-<block>` lays out
 one block through the OpenROAD flow and prints its figures. It is not part of
 the test command (see the known issues).
 
@@ -358,7 +359,7 @@ the fire stage is the worst path left.
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
 | Some testbench checks are weaker than they look | The structure read check of both tops takes `LAYERS_DONE` and `ERR_CODE` at each chain end. It requires every descriptor, row pointer table, mask stream and present weight block of the layers done to be read in full. It also requires the field beats of the descriptor of a layer that stopped on its descriptor or its table, and for `MASK_TABLE` one broken entry of that layer's tables. It fails a beat past a structure's end, a table, mask or weight beat requested before every field beat of its descriptor, and any read of a layer that the outcome rules out. The interface fixes no read count, so how often each structure is read is printed and not checked (`make test-top` read each once per use, except the streamed layer of `top_maps_1x1`, whose weight blocks were read four times). Only `top_next_desc_prefetch` requires one read of every descriptor (`+read_once=desc`). The reserved descriptor beats, the absent weight columns and the other structures of the layer that stopped may be read or not. The masks behind a broken table are kept within their block's stride, which is the check's own bound, and the input regions are checked only against their allocated areas. Around a chain's end the abort tests accept either outcome within four cycles. A DMA error that meets the sequencer's report cycle is tested in `unit-seq` and asserted by the sequencer checker in every simulation, but no top-level test lands one there. |
 | Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (813 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_wfetch` at 97.9% of branches. Three ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count` and of the neuron unit's saturation functions, which Verilator 5.052 does not count because they end in `return`. `top_saturation` runs the saturation arms, and the test plan gives what shows it. The test plan gives the reason for every other line and branch left. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
-| What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 31 s in `.ci/run` with `JOBS=8`). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
+| What the proofs leave out | `make formal` proves its twelve properties unbounded and reaches its six cover tasks (eighteen tasks, 166 s with `JOBS=2` at a load average of 5 to 8). The skid stage between im2col and the mask filter is proved through `esn_spu` with its other units cut out (`skid_bundles`), so it is proved against any launch beat and filter ready, but not together with its neighbours. Progress through the launch is bounded only from the cycle in which every stream has shown the tracked head's position or passed it: from then on the head leaves within three loads and by cycle 11, provided the output is never stalled for more than two cycles in a row and the tag stays valid (`launch_progress`). How long the decoders take to reach that cycle is not bounded by any proof, and the fairness conditions are assumed, not checked. The launch checker checks the load bound for each stream's front head in every simulation. `make formal` runs that task at three streams. At four streams it was proved once by hand in 183 s, which is too slow for the target, and the eight streams of the design (six loads, cycle 20) were not run. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
 | The group's setup margin depends on how its units are mapped | `make timing-model-esn_group` passes with +80 ps at WC, on a path from a layer setting input into the encoder's block offset. A report of register-to-register paths only, on the sized netlist of that run (`syn/timing.tcl` with one more `report_checks`, not a make target), puts the worst internal paths in the accumulator, from its issue queue (`head_col_valid_q` and `queue_q` of `u_issue`) into the lane RAM read data, at +152 ps. Each unit is mapped on its own, but its mapping is not fixed by its own sources, because a change in one unit of the group can change the cell count and the paths of units whose sources did not change. The group's figures hold for this design only, and the group run must be repeated after any change to the group's sources before the top figures, which take the group by its model, are trusted. Hold at BC is for information only, since the clock is ideal until the layout. |
 | `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable. The group, mapped unit by unit, now passes (`make timing-model-esn_group`, +80 ps), and the flat `make synth-esn_spu` was not repeated on the final RTL. |
