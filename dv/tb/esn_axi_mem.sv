@@ -81,6 +81,24 @@ module esn_axi_mem #(
   longint unsigned held_error_cycle = 0;
   bit rresp_held;
 
+  // One error response aimed at a cycle: the first B, or the first R beat, presented in or after
+  // it answers with aimed_resp instead of its own response. Responses of that channel that fall
+  // due from aimed_hold_from on wait for the aimed cycle, so the error lands exactly there when
+  // one is due in between.
+  bit aimed_armed = 1'b0;
+  bit aimed_write;
+  logic [1:0] aimed_resp;
+  longint unsigned aimed_cycle;
+  longint unsigned aimed_hold_from;
+
+  // Handshake cycle and burst address of every B response and R beat, kept while log_traffic is
+  // set
+  bit log_traffic = 1'b0;
+  longint unsigned response_log_cycle[$];
+  logic [31:0] response_log_addr[$];
+  longint unsigned read_log_cycle[$];
+  logic [31:0] read_log_addr[$];
+
   burst_t read_queue[$];
   burst_t write_queue[$];
   write_beat_t write_beats_pending[$];
@@ -130,6 +148,36 @@ module esn_axi_mem #(
     error_is_write = 1'b0;
     error_burst_addr = '0;
     held_error_seen = 1'b0;
+  endfunction
+
+  function automatic void aim_error(bit is_write, longint unsigned after_cycles, longint unsigned hold_after,
+                                    logic [1:0] resp);
+    aimed_armed = 1'b1;
+    aimed_write = is_write;
+    aimed_resp = resp;
+    aimed_cycle = cycle + after_cycles;
+    aimed_hold_from = cycle + hold_after;
+  endfunction
+
+  function automatic bit aimed_hold(bit is_write);
+    return aimed_armed && aimed_write == is_write && cycle >= aimed_hold_from && cycle < aimed_cycle;
+  endfunction
+
+  function automatic void disarm_error();
+    aimed_armed = 1'b0;
+  endfunction
+
+  function automatic bit aimed_now(bit is_write);
+    if (!aimed_armed || aimed_write != is_write || cycle < aimed_cycle) return 1'b0;
+    aimed_armed = 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void clear_traffic_log();
+    response_log_cycle.delete();
+    response_log_addr.delete();
+    read_log_cycle.delete();
+    read_log_addr.delete();
   endfunction
 
   function automatic void note_error(bit is_write, logic [31:0] burst_addr);
@@ -233,6 +281,10 @@ module esn_axi_mem #(
         read_beats++;
         if (s_axi_rresp_o[1] && rresp_held) note_held_error(read_queue[0].addr);
         else if (s_axi_rresp_o[1]) note_error(1'b0, read_queue[0].addr);
+        if (log_traffic) begin
+          read_log_cycle.push_back(cycle);
+          read_log_addr.push_back(read_queue[0].addr);
+        end
         if (read_beat_index == read_queue[0].len) begin
           void'(read_queue.pop_front());
           read_beat_index = 0;
@@ -241,13 +293,15 @@ module esn_axi_mem #(
         end
       end
       if (!s_axi_rvalid_o || s_axi_rready_i) begin
-        if (read_queue.size() != 0 && read_queue[0].due <= cycle && read_stall == 0 && !gap()) begin
+        if (read_queue.size() != 0 && read_queue[0].due <= cycle && read_stall == 0 && !gap()
+            && !aimed_hold(1'b0)) begin
           logic [ 31:0] addr;
           bit   [127:0] data;
           int unsigned  resp;
           addr = read_queue[0].addr + read_beat_index * BeatBytes;
           esn_mem_read_beat(addr, data);
           resp = esn_mem_resp(addr, 0);
+          if (aimed_now(1'b0)) resp = 32'(aimed_resp);
           s_axi_rdata_o  <= data;
           s_axi_rresp_o  <= 2'(resp & 3);
           rresp_held     <= resp[2];
@@ -265,12 +319,16 @@ module esn_axi_mem #(
       // Write responses
       if (s_axi_bvalid_o && s_axi_bready_i) begin
         if (s_axi_bresp_o[1]) note_error(1'b1, response_queue[0].addr);
+        if (log_traffic) begin
+          response_log_cycle.push_back(cycle);
+          response_log_addr.push_back(response_queue[0].addr);
+        end
         void'(response_queue.pop_front());
         write_responses++;
       end
       if (!s_axi_bvalid_o || s_axi_bready_i) begin
-        if (response_queue.size() != 0 && response_queue[0].due <= cycle && !gap()) begin
-          s_axi_bresp_o  <= response_queue[0].resp;
+        if (response_queue.size() != 0 && response_queue[0].due <= cycle && !gap() && !aimed_hold(1'b1)) begin
+          s_axi_bresp_o  <= aimed_now(1'b1) ? aimed_resp : response_queue[0].resp;
           s_axi_bvalid_o <= 1'b1;
         end else begin
           s_axi_bvalid_o <= 1'b0;

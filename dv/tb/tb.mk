@@ -21,7 +21,9 @@ TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(MODEL_SRCS) $(H
 TB_MODEL_LIB ?= $(TB_BUILD)/libesn_model.a
 
 # Each test is a name and its plusargs: +test picks the sequence (chain, regs,
-# busy, repeat, abort, reset, reset_points, header, abort_states, reset_states, abort_held),
+# busy, repeat, abort, reset, reset_points, header, abort_states, reset_states, abort_held,
+# error_end), +err_before and +err_after the cycles that error_end sweeps before and after each
+# layer's last write response,
 # +read_hold the cycles that abort_held holds the descriptor AR after START, +read_stall=
 # KIND:LAYER:CYCLES[:HOLD] stalls R for CYCLES cycles and holds arready low for HOLD cycles
 # from the first AR of that area (desc, input, weight, mask, rowptr or output) of that layer
@@ -46,6 +48,7 @@ TB_TESTS += top_abort_desc_wait
 TB_TESTS += top_saturation
 TB_TESTS += top_err_countspan
 TB_TESTS += top_next_desc_prefetch
+TB_TESTS += top_err_end
 TB_TESTS_LONG := top_channels_512 top_map_128 top_abort_streamed top_reset_streamed \
   top_random_1 top_random_2 top_random_3 top_latency_1 top_latency_600 top_streamed_batch \
   perf_target_w8 perf_chain top_matrix_k1 top_matrix_k3 top_matrix_k5 top_matrix_k7 top_review_r11 \
@@ -208,6 +211,12 @@ TB_AIMED := +latency=6 +wlatency=4 +spec="@desc=height h=4 w=4 | h=5 w=5 cin=16 
   cout=10 k=1 | h=4 w=4 cin=16 cout=16 t=1 k=1"
 TB_ARGS_top_abort_states := +verilator+seed+62 +test=abort_states +seed=62 $(TB_AIMED)
 TB_ARGS_top_reset_states := +verilator+seed+63 +test=reset_states +seed=63 $(TB_AIMED)
+# B and R error responses aimed at every cycle from 16 cycles before to 8 cycles after the last
+# write response of each layer of a two-layer chain. The 170-cycle read latency brings the last
+# beat of layer 1's descriptor and table reads to 26 cycles before layer 0's last write response,
+# so that its error can be moved onto layer 0's end.
+TB_ARGS_top_err_end := +verilator+seed+143 +test=error_end +seed=143 +latency=170 +wlatency=4 \
+  +err_before=16 +err_after=8 +spec="h=5 w=5 cin=16 cout=16 t=1; cout=10 k=1 mem=0 cls=1"
 # ABORT at each cycle while the memory holds the descriptor AR for 12 cycles after START
 TB_ARGS_top_abort_desc_held := +verilator+seed+137 +test=abort_held +seed=137 +read_hold=12 +latency=6 \
   +wlatency=4 +spec="h=4 w=4 cin=16 cout=16 t=1 k=1"

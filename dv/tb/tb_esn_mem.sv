@@ -88,6 +88,8 @@ module tb_esn_mem;
   int unsigned read_stall_hold;
   bit read_stall_armed;
   bit expect_done;
+  longint unsigned err_before;
+  longint unsigned err_after;
 
   // Chain state
   logic [31:0] chain_base;
@@ -1090,6 +1092,214 @@ module tb_esn_mem;
     check_irq_line(snapshot(RegIrqStatus));
   endtask
 
+  // Layer whose data a burst carries: the writer of an output, membrane or count area, the
+  // reader of any other. The output of layer L is the input of layer L + 1.
+  function automatic int burst_layer(input logic [31:0] addr, input bit is_write);
+    int kind;
+    int layer;
+    if (esn_area_at(addr, kind, layer) == 0) return -1;
+    if (is_write) return kind >= area_kind("output") && kind <= area_kind("output") + 2 ? layer : -1;
+    if (kind == area_kind("output")) return layer + 1;
+    return kind < area_kind("output") ? layer : -1;
+  endfunction
+
+  // One error response aimed at `offset` cycles after START. Responses of its channel that fall
+  // due from `hold` cycles after START on wait for that cycle, and the first one presented then or
+  // later carries the error. A chain that gets it must stop with AXI_WRITE (or AXI_READ) at that
+  // burst, with every layer before the burst's own layer done and that one not done, whether the
+  // response comes before, in or after the cycle in which the layer before would complete. A
+  // chain that gets none must run to DONE as the model has it.
+  task automatic error_end_trial(input bit is_write, input longint unsigned offset, input longint unsigned hold,
+                                 input logic [31:0] last_addr[$], inout int unsigned last_hits,
+                                 inout int unsigned held_hits, inout int unsigned clean_runs);
+    stop_outcome_t outcome;
+    logic [31:0] busy_cycles;
+    logic [31:0] expected_code;
+    logic [1:0] resp;
+    int kind;
+    int area_layer;
+    int layer;
+    int mismatches;
+    string what;
+
+    resp = offset[0] ? 2'b11 : 2'b10;
+    start_chain(CtrlStart);
+    u_memory.aim_error(is_write, offset, hold, resp);
+    wait_chain_end(1'b1);
+    u_memory.disarm_error();
+    what = $sformatf("%s error aimed %0d cycles after START", is_write ? "B" : "R", offset);
+
+    if (!u_memory.error_seen) begin
+      $display("[%0d] %s: no response then or later", cycle, what);
+      check_chain_end(1'b1);
+      if (snapshot(RegErrCode) != 0 || (snapshot(RegIrqStatus) & IrqChainEnd) != IrqDone)
+        tb_error($sformatf("%s: no error response given, yet ERR_CODE %0d IRQ_STATUS 0x%0x", what,
+                           snapshot(RegErrCode), snapshot(RegIrqStatus)));
+      clean_runs++;
+      reg_write(RegIrqStatus, IrqMemBits);
+      return;
+    end
+
+    read_stop_outcome(what, outcome);
+    reg_read(RegCyclesLo, busy_cycles);
+    layer = burst_layer(u_memory.error_burst_addr, u_memory.error_is_write);
+    expected_code = u_memory.error_is_write ? ErrAxiWrite : ErrAxiRead;
+    $display("[%0d] %s: %s on the burst at 0x%08x of layer %0d in cycle %0d, code %0d, IRQ_STATUS 0x%0x, LAYERS_DONE %0d",
+             cycle, what, resp == 2'b11 ? "DECERR" : "SLVERR", u_memory.error_burst_addr, layer,
+             u_memory.error_cycle - (u_memory.aimed_cycle - offset), outcome.code, outcome.irq_status,
+             outcome.layers);
+    if (u_memory.error_is_write != is_write)
+      tb_error($sformatf("%s: the error response went to %s", what, u_memory.error_is_write ? "B" : "R"));
+    if (layer < 0)
+      tb_error($sformatf("%s: the burst at 0x%08x belongs to no layer", what, u_memory.error_burst_addr));
+    if (outcome.code != expected_code || outcome.address != u_memory.error_burst_addr
+        || (outcome.irq_status & IrqChainEnd) != IrqError || outcome.layers != 32'(layer))
+      tb_error($sformatf("%s: code %0d ERR_ADDR 0x%08x IRQ_STATUS 0x%0x LAYERS_DONE %0d, expected code %0d ERR_ADDR 0x%08x, ERROR alone and LAYERS_DONE %0d",
+                         what, outcome.code, outcome.address, outcome.irq_status, outcome.layers,
+                         expected_code, u_memory.error_burst_addr, layer));
+    if (64'(busy_cycles) != end_cycle - start_cycle)
+      tb_error($sformatf("%s: CYCLES %0d, expected %0d", what, busy_cycles, end_cycle - start_cycle));
+    mismatches = esn_scenario_check_partial(outcome.layers);
+    if (mismatches != 0)
+      tb_error($sformatf("%s: %0d bytes differ from the model outside the stopped layer %0d", what,
+                         mismatches, outcome.layers));
+    check_reads(outcome.layers);
+
+    if (is_write && layer >= 0 && layer < last_addr.size() && u_memory.error_burst_addr == last_addr[layer])
+      last_hits++;
+    if (!is_write && layer > 0 && esn_area_at(u_memory.error_burst_addr, kind, area_layer) != 0
+        && (kind == area_kind("desc") || kind == area_kind("rowptr")))
+      held_hits++;
+    reg_write(RegIrqStatus, IrqMemBits);
+  endtask
+
+  // B and R error responses aimed at every cycle of a window around the last write response of
+  // each layer of each chain. Each chain runs whole first, twice, and the second run gives the
+  // cycles of its responses. A B error goes to the first B response at or after its cycle. The R
+  // window of a layer starts early enough to take the last beat of the next layer's descriptor
+  // or row pointer reads made before that response, and R beats falling due in the window wait
+  // for the aimed cycle, so that such an error is moved up to and past the layer's end. A window
+  // in which the whole run has no R beat is not swept. Each chain must have an error land on a
+  // layer's last write response, and on a next-layer read where its R window holds one. The
+  // chain then runs whole once more.
+  task automatic test_error_end();
+    longint unsigned last_cycle[$];
+    logic [31:0] last_addr[$];
+    longint held_cycle[$];
+    longint unsigned base;
+    longint unsigned first;
+    longint unsigned hold;
+    int kind;
+    int area_layer;
+    int layer;
+    int unsigned window_reads;
+    int unsigned held_windows;
+    int unsigned last_hits;
+    int unsigned held_hits;
+    int unsigned clean_runs;
+    int unsigned trials = 0;
+
+    for (int unsigned index = 0; index < chain_specs.size(); index++) begin
+      build_chain(index);
+      for (int run = 0; run < 2; run++) begin
+        u_memory.clear_traffic_log();
+        u_memory.log_traffic = run == 1;
+        start_chain(CtrlStart);
+        base = u_memory.cycle;
+        wait_chain_end(1'b1);
+        u_memory.log_traffic = 1'b0;
+        check_chain_end(1'b1);
+        reg_write(RegIrqStatus, IrqMemBits);
+      end
+      if (snapshot(RegErrCode) != 0) begin
+        tb_error($sformatf("chain %0d ends with code %0d, the sweep needs one that completes", index,
+                           snapshot(RegErrCode)));
+        continue;
+      end
+
+      // Last write response of each layer
+      last_cycle.delete();
+      last_addr.delete();
+      foreach (u_memory.response_log_addr[entry]) begin
+        layer = burst_layer(u_memory.response_log_addr[entry], 1'b1);
+        if (layer < 0) begin
+          tb_error($sformatf("write burst at 0x%08x belongs to no layer", u_memory.response_log_addr[entry]));
+          continue;
+        end
+        while (last_cycle.size() <= layer) begin
+          last_cycle.push_back(0);
+          last_addr.push_back('0);
+        end
+        last_cycle[layer] = u_memory.response_log_cycle[entry] - base;
+        last_addr[layer] = u_memory.response_log_addr[entry];
+      end
+      if (last_cycle.size() != snapshot(RegLayersDone))
+        tb_error($sformatf("chain %0d: write responses of %0d layers, LAYERS_DONE %0d", index,
+                           last_cycle.size(), snapshot(RegLayersDone)));
+
+      // Last R beat of the next layer's descriptor and tables before each of those responses
+      held_cycle.delete();
+      foreach (last_cycle[l]) begin
+        held_cycle.push_back(-1);
+        foreach (u_memory.read_log_addr[entry])
+          if (u_memory.read_log_cycle[entry] - base < last_cycle[l]
+              && esn_area_at(u_memory.read_log_addr[entry], kind, area_layer) != 0 && area_layer == l + 1
+              && (kind == area_kind("desc") || kind == area_kind("rowptr")))
+            held_cycle[l] = longint'(u_memory.read_log_cycle[entry] - base);
+        $display("[%0d] chain %0d: last write response of layer %0d %0d cycles after START, burst 0x%08x, last next-layer descriptor or table beat before it %0d",
+                 cycle, index, l, last_cycle[l], last_addr[l], held_cycle[l]);
+      end
+
+      // Later layers of a stopped run keep what the whole runs wrote
+      if (esn_scenario_rebase() != 0) tb_error("model rebase after the whole runs failed");
+
+      last_hits = 0;
+      held_hits = 0;
+      held_windows = 0;
+      clean_runs = 0;
+      foreach (last_cycle[l]) begin
+        first = last_cycle[l] > err_before ? last_cycle[l] - err_before : 0;
+        for (longint unsigned offset = first; offset <= last_cycle[l] + err_after; offset++) begin
+          error_end_trial(1'b1, offset, offset, last_addr, last_hits, held_hits, clean_runs);
+          trials++;
+        end
+
+        // The handshake was recorded one cycle after the beat was presented
+        if (held_cycle[l] >= 2 && longint'(first) > held_cycle[l] - 2) begin
+          first = 64'(held_cycle[l] - 2);
+          held_windows++;
+        end
+        window_reads = 0;
+        foreach (u_memory.read_log_cycle[entry])
+          if (u_memory.read_log_cycle[entry] - base > first
+              && u_memory.read_log_cycle[entry] - base <= last_cycle[l] + err_after + 1)
+            window_reads++;
+        if (window_reads == 0) begin
+          $display("[%0d] chain %0d: no R beat from %0d to %0d cycles after START, R errors not swept there",
+                   cycle, index, first, last_cycle[l] + err_after);
+          continue;
+        end
+        hold = first;
+        for (longint unsigned offset = first; offset <= last_cycle[l] + err_after; offset++) begin
+          error_end_trial(1'b0, offset, hold, last_addr, last_hits, held_hits, clean_runs);
+          trials++;
+        end
+      end
+      $display("[%0d] chain %0d: %0d errors on a layer's last write response, %0d on a next-layer descriptor or table read, %0d runs with no response left to aim at",
+               cycle, index, last_hits, held_hits, clean_runs);
+      if (last_hits == 0)
+        tb_error($sformatf("chain %0d: no aimed error landed on a layer's last write response", index));
+      if (held_windows != 0 && held_hits == 0)
+        tb_error($sformatf("chain %0d: no aimed error landed on a next-layer descriptor or table read", index));
+
+      start_chain(CtrlStart);
+      wait_chain_end(1'b1);
+      check_chain_end(1'b1);
+      check_irq_line(snapshot(RegIrqStatus));
+    end
+    $display("[%0d] %0d aimed error responses", cycle, trials);
+  endtask
+
   // +abort_at=KIND:LAYER aborts after_cycles after the first read of that area of that layer,
   // KIND being desc, rowptr, mask, weight or output. The first read of layer L's output is
   // layer L + 1's directory prefetch.
@@ -1187,6 +1397,8 @@ module tb_esn_mem;
     if ($value$plusargs("read_stall=%s", text)) parse_read_stall(text);
     if ($value$plusargs("read_once=%s", text)) parse_read_once(text);
     if (!$value$plusargs("expect_done=%d", expect_done)) expect_done = 1'b0;
+    if (!$value$plusargs("err_before=%d", err_before)) err_before = 24;
+    if (!$value$plusargs("err_after=%d", err_after)) err_after = 16;
     if (after_cycles == 0 && after_reads == 0 && after_writes == 0 && abort_at == "") after_reads = 24;
     split_chains(spec_list);
 
@@ -1214,6 +1426,7 @@ module tb_esn_mem;
       "abort_states": test_aimed(1'b0);
       "reset_states": test_aimed(1'b1);
       "abort_held": test_abort_held_descriptor();
+      "error_end": test_error_end();
       default: begin
         tb_error($sformatf("unknown test kind %s", test_kind));
         finish_test();
@@ -1222,7 +1435,8 @@ module tb_esn_mem;
     if (perf_kind != "") report_performance();
 
     // Remaining chains back to back
-    if (test_kind != "regs" && test_kind != "abort_states" && test_kind != "reset_states" && test_kind != "abort_held") begin
+    if (test_kind != "regs" && test_kind != "abort_states" && test_kind != "reset_states" && test_kind != "abort_held"
+        && test_kind != "error_end") begin
       for (int index = 1; index < chain_specs.size(); index++) begin
         if (test_kind == "repeat") test_repeat(32'(index));
         else run_chain(32'(index), CtrlStart);

@@ -55,6 +55,7 @@ WATCHDOG_top_next_err_dropped := 53000
 WATCHDOG_top_abort_desc_wait := 28000
 WATCHDOG_top_saturation := 524000
 WATCHDOG_top_next_desc_prefetch := 78000
+WATCHDOG_top_err_end := 389000
 WATCHDOG_top_review_r3 := 53000
 WATCHDOG_top_maps_1x1 := 110000
 WATCHDOG_top_layer_change := 65000

@@ -14,6 +14,12 @@ module esn_core_cover
     input logic                                  desc_fail_i,
     input err_code_e                             desc_code_i,
     input logic                                  abort_i,
+    // DMA error pulses of the current layer and of a held next-layer read, the layer end
+    // condition without its stop term, and the last class word
+    input logic                                  dma_error_i,
+    input logic                                  held_error_i,
+    input logic                                  layer_end_due_i,
+    input logic                                  class_done_i,
     // Tile mask loads
     input logic                                  mbuf_load_fire_i,
     input mbuf_load_t                            mbuf_load_i,
@@ -49,6 +55,8 @@ module esn_core_cover
   localparam int unsigned NumChannelBins = 5;
 
   localparam int unsigned StateCheckDone = 5;
+  localparam int unsigned StateReport = 10;
+  localparam int unsigned StateClass = 11;
 
   string state_name[NumStates] = '{
       "Idle",
@@ -99,6 +107,8 @@ module esn_core_cover
   longint unsigned stride2_bottom_count;
   longint unsigned empty_ctx_ahead_count;
   longint unsigned ctx_ahead_count;
+  longint unsigned dma_error_at_end_count;
+  longint unsigned held_error_at_end_count;
 
   initial begin
     shape_in_count = '{default: 0};
@@ -117,6 +127,8 @@ module esn_core_cover
     stride2_bottom_count = 0;
     empty_ctx_ahead_count = 0;
     ctx_ahead_count = 0;
+    dma_error_at_end_count = 0;
+    held_error_at_end_count = 0;
   end
 
   function automatic int kernel_index(logic [KernelWidth-1:0] kernel);
@@ -187,6 +199,19 @@ module esn_core_cover
       if (abort_i) begin
         abort_count[int'(seq_state_i)]++;
       end
+    end
+  end
+
+  // A DMA error response taken in a cycle in which the sequencer reports the end of a layer or
+  // of a chain, or would report it but for that error, and a held next-layer read error taken
+  // as the current layer ends
+  always @(posedge clk_i) begin
+    if (rst_ni && dma_error_i && (layer_end_due_i
+        || (int'(seq_state_i) == StateClass && class_done_i) || int'(seq_state_i) == StateReport)) begin
+      dma_error_at_end_count++;
+    end
+    if (rst_ni && held_error_i && layer_end_due_i) begin
+      held_error_at_end_count++;
     end
   end
 
@@ -373,6 +398,8 @@ module esn_core_cover
     $display("COVER corner.stride2_pad_bottom %0d", stride2_bottom_count);
     $display("COVER corner.ctx_ahead %0d", ctx_ahead_count);
     $display("COVER corner.empty_ctx_ahead %0d", empty_ctx_ahead_count);
+    $display("COVER corner.dma_error_at_end %0d", dma_error_at_end_count);
+    $display("COVER corner.held_error_at_end %0d", held_error_at_end_count);
   end
 
 endmodule

@@ -14,6 +14,10 @@ module esn_cover_bind;
       .desc_code_i     (u_seq.desc_code),
       // Every ABORT write counts, including one while idle, which the registers drop
       .abort_i         (u_regs.write_ctrl && u_regs.apb_pwdata_i[1]),
+      .dma_error_i     (dma_seq_error),
+      .held_error_i    (dma_seq_held_error),
+      .layer_end_due_i (u_seq.layer_active_q && u_seq.in_layer && u_seq.quiet_q && u_seq.quiet_now),
+      .class_done_i    (u_seq.bin_seq_class_done_i),
       .mbuf_load_fire_i(seq_mbuf_load_valid && mbuf_seq_load_ready),
       .mbuf_load_i     (seq_mbuf_load),
       .header_valid_i  (u_sbuf.u_loader.header_valid_s3),
