@@ -15,7 +15,7 @@ the accumulator, the mask filter, the DMA, the S-Buffer, the sequencer, the
 scheduler, the registers, the neuron unit and the encoder. The top-level
 testbench drives ``esn_mem`` through APB with an AXI4 memory of programmable
 latency (250 cycles by default), random backpressure on every channel and
-error injection by address.
+error injection by address or at a chosen cycle.
 
 Every test runs on a fixed seed, starts from random flop and RAM contents,
 has assertions on and a cycle watchdog, and prints one PASS or FAIL line.
@@ -535,6 +535,46 @@ with what their logs show.
        first-error latch must be clear once the block is idle. The sequencer
        checker also fails any DMA error pulse not followed by a flush within
        three cycles, in every testbench that binds it.
+   * - Error responses around the end of a layer and of a chain
+     - ``top_err_end``
+     - ``test-top``
+     - One chain of two small layers (5 x 5, one timestep, layer 1 a
+       classifier) at a read latency of 170 cycles and a write latency of 4.
+       The chain runs whole twice, and the second run gives the cycle of
+       every write response and R beat. Then a B error response is aimed
+       at every cycle from 16 cycles before to 8 cycles after each layer's
+       last write response, and goes to the first B response at or after
+       that cycle. An R error is aimed at every cycle from the last beat of
+       layer 1's descriptor or row pointer reads made while layer 0 drains
+       to 8 cycles after layer 0's last write response, and R beats falling
+       due in that window wait for the aimed cycle, so that the held error
+       moves across layer 0's end. SLVERR and DECERR alternate. The
+       expected outcome comes from the interface alone. The block takes an
+       error response one cycle after its B beat and two after its R beat,
+       a layer completes only after its last write response, and a cause
+       taken in the cycle of a completion wins over it. An error on any
+       write or read of layer L therefore stops the chain with L layers
+       done, ``AXI_WRITE`` or ``AXI_READ``, ``ERR_ADDR`` at the burst,
+       ``ERROR`` alone in ``IRQ_STATUS`` and ``irq_o`` up, whether it comes
+       before or in the cycle in which L would complete. An error on a read
+       of layer L + 1 made while L drains is held until L has completed and
+       stops the chain with L + 1 layers done, as does one on the reads
+       that L + 1 makes after the boundary. A run that gets no error
+       response must end with ``DONE`` as the model has it. Each run must
+       also leave ``CYCLES`` one less than the cycles from ``START`` to the
+       rise of ``irq_o``, memory matching the model outside the stopped
+       layer, reads within the outcome and the AXI port idle. The test
+       fails unless an error lands on a layer's last write response and one
+       on a next-layer descriptor or table read. It passes in 97,066 cycles
+       with 87 aimed responses: 6 land on a layer's last write response,
+       37 on layer 1's descriptor or table read and 10 find no response
+       left. One of the held errors is taken in the cycle of layer 0's end
+       (``corner.held_error_at_end``). No error of the running layer lands
+       in its end cycle (``corner.dma_error_at_end``, see the cover points).
+       With a deliberate fault on a copy of the sequencer, which let a held
+       error taken in the end cycle act as an error of the running layer,
+       the test failed on exactly that run (the R error aimed 787 cycles
+       after ``START`` ended with ``LAYERS_DONE`` 0 instead of 1).
    * - Settings rewritten while a scan outlives its disable
      - ``tb_binner`` (tall scan)
      - ``unit-binner``
@@ -2028,6 +2068,13 @@ run only when every test named for it ran, unless its note starts with
      - A zero residual after an EXT codeword that lands on the last column
        (``esn_gap_decoder_cover``)
      - Stage 4 of every gap decoder
+   * - ``corner.dma_error_at_end``, ``corner.held_error_at_end``
+     - A DMA error response of the running layer taken in a cycle in which
+       the sequencer reports a layer's or a chain's end or would but for
+       that error (the layer end condition without its stop term, the last
+       class word taken, and the error report), and a held error of a
+       next-layer read taken as the layer ends
+     - Every cycle
 
 Each requirement case of the table at the top of this plan has a point:
 every kernel, stride, padding and codeword width, T from 1 to 32, 1, 16, 17
@@ -2095,4 +2142,17 @@ that state. The block holds
 ``rready`` and ``bready`` high once out of reset, so the R and B channels
 never stall, and ``axi_stall.r`` and ``axi_stall.b`` are printed but not
 required.
+
+``corner.held_error_at_end`` is required and reached by ``top_err_end``,
+where a held error of layer 1's descriptor or table reads is moved onto the
+cycle of layer 0's end. ``corner.dma_error_at_end`` is listed as known
+unhit. In ``top_err_end`` the B error on each layer's last write response
+was taken before the cycle in which that layer could complete, and no R
+beat of a running layer falls near its end, so in ``esn_mem`` an error
+response of the running layer does not meet the layer's end. A response in
+the report cycle of a chain that stopped, which ``unit-seq`` places and the
+sequencer checker watches for, needs a burst still open after the flush or
+the descriptor failure, and only a binner scan of ``esn_sensor`` can leave
+one. The sensor list has not run with the new points, so whether one of
+its scan write errors lands there is not known.
 

@@ -356,7 +356,7 @@ the fire stage is the worst path left.
 | Target-layer throughput is 34.2% of peak against 35% | `perf_target` reaches 0.342 of the 512-add peak (3,591,998 adds in 20,510 cycles of `CYCLES`, `make test-top`). 35% needs at most 20,044 cycles at those adds. It fails and is listed in `TB_KNOWN_FAIL`. Four rounds of changes were measured. The first two are described in the test plan (bundles that split events, early directory and weight reads and membrane runs took it from 31.9% to 34.2%; a short last tile made it slower and was not merged). The third kept a whole item's row table entries in the fetch unit's row walker: pair changes fell from 4.0% to 3.7% of SPU cycles on the target layer (from 17% to 13% at 95% and from 42% to 32% at 99% sparsity) but the layer gained only two cycles, because almost all of its pair-change cycles fall in the layer start, where each pair waits for its weight block. The fourth held weight reads while a mask request is offered, took a chained layer's cut tile ahead of its first-pass weights and let the DMA take the next write request during the current one's data: on a branch, the first add moved from 1,222 to 1,206 cycles and the drain to 2,273 cycles (2,340 on the merged design), for 0.343 (20,440 cycles, `perf_target`'s arguments on a testbench built from that branch). It has not run the full lists and is not merged. A trace of the layer bounds what the start and the drain can give: the first tile has 256 mask beats, handed to each group at one entry per cycle, so the first add cannot come much before cycle 1,140, and the drain carries 2,191 beats (the last tile's membranes and the last context's packets and directories) plus about 64 cycles of request and response latency. With the 16,945 cycles of compute that gives about 20,345 cycles, or 0.345. Reaching 35% needs a change to the compute part or to the rule that an SPU starts only with all of its tile's mask entries. |
 | Masks, weights and windows of the next layer wait for the layer boundary | The next layer's descriptor is read and checked, and its row pointer tables are read and its first tile cut, while the current layer drains. Their errors are held until the current layer has completed, and an error or abort of the current layer drops them. The masks, resident weights, the first window's directory and the windows still wait for the current layer's last write response, because their storage is in use until then. A chain of two target layers spends 3,150 cycles between the first layer's last add and the second's first add, against 3,565 before (`make tb-perf_chain`, long list). At the boundary a resident layer sends its first-pass weight commands before the issuer takes the waiting tile, so up to 12 weight bursts can queue ahead of the first tile's masks. At the top level the row pointer case of `top_next_read_err` and both chains of `top_next_err_dropped` go through the held path. `top_next_err_dropped` fails layer 0 with a late class count write error while an error response on layer 1's row pointer table or descriptor is held, and the held error is dropped (`make test-top`). A held mask or weight error cannot meet a write error of the current layer at the top level, because those reads wait for its last write response. `unit-seq` covers both. |
 | A class consumer that never takes a presented word holds `BUSY` | A flush waits for the class word already presented on `m_axis_cls`, so that no word of a stopped frame follows `ERROR` or `ABORTED`. Only a reset recovers from a consumer that stalls forever. |
-| Some testbench checks are weaker than they look | The structure read check of both tops takes `LAYERS_DONE` and `ERR_CODE` at each chain end. It requires every descriptor, row pointer table, mask stream and present weight block of the layers done to be read in full. It also requires the field beats of the descriptor of a layer that stopped on its descriptor or its table, and for `MASK_TABLE` one broken entry of that layer's tables. It fails a beat past a structure's end, a table, mask or weight beat requested before every field beat of its descriptor, and any read of a layer that the outcome rules out. The interface fixes no read count, so how often each structure is read is printed and not checked (`make test-top` read each once per use, except the streamed layer of `top_maps_1x1`, whose weight blocks were read four times). Only `top_next_desc_prefetch` requires one read of every descriptor (`+read_once=desc`). The reserved descriptor beats, the absent weight columns and the other structures of the layer that stopped may be read or not. The masks behind a broken table are kept within their block's stride, which is the check's own bound, and the input regions are checked only against their allocated areas. Around a chain's end the abort tests accept either outcome within four cycles. A DMA error that meets the sequencer's report cycle is tested in `unit-seq` and asserted by the sequencer checker in every simulation, but no top-level test lands one there. |
+| Some testbench checks are weaker than they look | The structure read check of both tops takes `LAYERS_DONE` and `ERR_CODE` at each chain end. It requires every descriptor, row pointer table, mask stream and present weight block of the layers done to be read in full. It also requires the field beats of the descriptor of a layer that stopped on its descriptor or its table, and for `MASK_TABLE` one broken entry of that layer's tables. It fails a beat past a structure's end, a table, mask or weight beat requested before every field beat of its descriptor, and any read of a layer that the outcome rules out. The interface fixes no read count, so how often each structure is read is printed and not checked (`make test-top` read each once per use, except the streamed layer of `top_maps_1x1`, whose weight blocks were read four times). Only `top_next_desc_prefetch` requires one read of every descriptor (`+read_once=desc`). The reserved descriptor beats, the absent weight columns and the other structures of the layer that stopped may be read or not. The masks behind a broken table are kept within their block's stride, which is the check's own bound, and the input regions are checked only against their allocated areas. Around a chain's end the abort tests accept either outcome within four cycles. `top_err_end` aims B and R error responses at every cycle around the end of each layer of a two-layer chain and holds each outcome to the interface's rules, and one of its held errors on layer 1's descriptor and table reads lands in the cycle of layer 0's end (`corner.held_error_at_end`). An error response of the running layer does not reach that cycle in `esn_mem`: in that test a B error on a layer's last write is taken before it and no R beat of the layer falls near it, so `corner.dma_error_at_end` stays at zero. An error response in the report cycle of a chain that stopped can come only from a binner scan, and it is still tested only in `unit-seq` and by the sequencer checker. |
 | Coverage leaves a few lines and branches | In `.ci/run`, `make test` with line and branch coverage (813 s) passed every unit: the lowest are `esn_membrane_writer` at 97.0% of lines and `esn_wfetch` at 97.9% of branches. Three ranges are waived in `dv/cover/coverage_waivers.tsv`: the unreachable `default` arm of `esn_commit`'s state decode, and the arms of `esn_gap_row_encoder`'s `ext_count` and of the neuron unit's saturation functions, which Verilator 5.052 does not count because they end in `return`. `top_saturation` runs the saturation arms, and the test plan gives what shows it. The test plan gives the reason for every other line and branch left. Toggle coverage is off, because it grew each top-level test's data from 0.5 MB to 17.8 MB. |
 | What the proofs leave out | `make formal` proves its ten properties unbounded and reaches its four cover tasks (fourteen tasks, 31 s in `.ci/run` with `JOBS=8`). The skid stage between im2col and the mask filter is in no proof and only the SPU checker's assertions cover it. Progress is proved one step at a time, not that an item eventually leaves the launch. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
