@@ -114,7 +114,11 @@ and the mutated module side by side in `eqy` or SymbiYosys, from a
 configuration in `dv/mutants/proofs/`. The five rows killed by a top-level
 test build a whole testbench each, so they start first, at most three at a
 time. The rows take their job slots from the same pool as the rest of the
-command. The test plan describes the table and its results.
+command. A killed or proved row's copy and build are deleted as soon as it
+ends, because the builds of the whole table would take about 25 GB of disk.
+A row that errs, times out or is not run counts as a failure, and the last
+lines of its log are printed. The test plan describes the table and its
+results.
 
 `make test` ends with `make cover-report`, which sums the functional cover
 points that the bound cover modules of both tops print and fails when a
