@@ -2155,4 +2155,9 @@ sequencer checker watches for, needs a burst still open after the flush or
 the descriptor failure, and only a binner scan of ``esn_sensor`` can leave
 one. The sensor list has not run with the new points, so whether one of
 its scan write errors lands there is not known.
+A deliberate fault on a copy of the sequencer, whose layer end no longer
+gave way to a stop cause taken in the same cycle, passed ``top_err_end``
+for the same reason. ``top_abort_states`` stopped it on the sequencer
+checker's ``flush_while_flushing`` assertion, so at the top level that
+priority is checked through aborts only.
 
