@@ -369,7 +369,7 @@ the fire stage is the worst path left.
 | `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable. The group, mapped unit by unit, now passes (`make timing-model-esn_group`, +80 ps), and the flat `make synth-esn_spu` was not repeated on the final RTL. |
 | The reset's release is timed before layout only | Recovery and removal are checked with an ideal clock, without wires and on the reset trees that the timing step builds (`BUFx4` cells with 16 loads each), not on those of a layout, and no layout of a group or a top was run. The group model's arcs at `rst_ni` are single values for any slew at the pin. Of the unit rows of the timing table only `esn_commit` was rerun with the reset timed. Its removal slack is -6 ps at BC at all 28 endpoints, from the 20 ps minimum input delay at its port, and like its hold slack it is for information only until the clock tree exists. |
 | `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. A third run at 25% with detailed placement free to move a cell across the whole core (`syn/hold_repair.tcl`) passed clock tree synthesis with 23,444 hold buffers for 1,262 endpoints, but global routing did not converge: after 84 iterations in 70 minutes, with the router turning off the clock nets' routing rules one net at a time, it still had overflow and was stopped. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
-| `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, `.ci/run` took 38 min 10 s and passed: `make lint elab` 133 s, `make test` with line and branch coverage 813 s, `make mutants` 1,313 s (all 117 rows: 104 killed, 13 proved equivalent, none waived) and `make formal` 31 s (fourteen tasks proved or covered). The five rows killed by a top-level test build a whole testbench each, and they take most of the mutants' time. Only documents changed after that run. A compiler cache for those rows was tried and not kept. With ccache, one unmutated build of each top to fill the cache and one C++ file per part of a module (`--output-groups 0`), `make mutants MUTANTS=m89,m90,m91,m92,m107 JOBS=4 TOP_BUILDS=2` took 2,358 s on a shared machine. The two builds that fill the cache took 1,255 s, and then m90, m91, m92 and m107 took 243 to 436 s each, compiling only a few files again. m89 changes the sampled variables of a checker, and so a class header that every C++ file of the model includes, and it compiled the whole model again in 812 s. Without the cache, m91 and m107 took 1,118 s and 1,328 s in a run of the same command that was stopped before the other three rows ended. With the fill on the critical path and a row like m89 compiling everything, the cache is not expected to shorten `make mutants` in CI, where the whole target took 1,313 s. |
+| `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, `.ci/run` took about 70 minutes and passed: `make lint elab` 222 s, `make test` with line and branch coverage 1,667 s (test-top 71 passed with `perf_target` the known failure, test-sensor 28 passed, 56 units at or above 90%), `make mutants` 2,281 s (all 117 rows: 104 killed, 13 proved equivalent, none waived) and `make formal` 45 s (eighteen tasks proved or covered). An earlier run of the table took 1,313 s, and the cause of the difference was not measured. The five rows killed by a top-level test build a whole testbench each, and they take most of the mutants' time. A compiler cache for those rows was tried and not kept: with ccache, `make mutants MUTANTS=m89,m90,m91,m92,m107 JOBS=4 TOP_BUILDS=2` took 2,358 s, of which 1,255 s were the builds that fill the cache, and m89, whose fault changes a header that every C++ file of the model includes, compiled the whole model again. |
 | Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.035 of the peak (20,417 cycles) and at 95% 0.174 (20,482 cycles), from `make test-sparsity` on the row walker change before the timing changes were merged. Pair changes take 32% of SPU cycles at 99% and the S-Buffer read port bounds them (about 21 read cycles per pair). SPU utilization fell from 0.697 to 0.637 at 95% and from 0.587 to 0.488 at 99%, because the same work now takes fewer busy cycles and the SPUs wait for window items instead. |
 | The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
 | Writes of the binner's settings take effect at the next scan only | Each scan takes its own copy of `BIN_SHAPE`, the set bases and `BIN_T_STRIDE` when it starts, so that a write after a disable cannot move a scan still under way past its region. Software has no status bit that shows when that scan has ended. |
