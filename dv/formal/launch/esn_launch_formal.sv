@@ -144,12 +144,26 @@ module esn_launch_formal
 
   assign accepted = out_valid && ready_i;
 
+  // The item and progress tasks follow one stream that the solver picks, and take the pop
+  // rule as given
+  logic [StreamWidth-1:0] track_stream_q;
+
+  always_ff @(posedge clk_i) track_stream_q <= track_stream_q;
+  always_comb assume (32'(track_stream_q) < Streams);
+
+  if (CheckItem || CheckProgress) begin : gen_pops_assumed
+    always_comb begin
+      for (int s = 0; s < Streams; s++) begin
+        if (rst_n_q && pop[s] != 2'd0) assume (head_valid[s][pop[s]-2'd1]);
+      end
+    end
+  end
+
   if (CheckItem) begin : gen_item
     // Tracked item
     // The solver picks the stream, the cycle and the pushed slot. We count the items and pair
     // ends of that stream still ahead of the item, and the item must leave as the next one
     // once none is ahead.
-    logic [StreamWidth-1:0] track_stream_q;
     logic tracking_q;
     item_count_t pending_q;
     item_count_t pending_ends_q;
@@ -163,16 +177,6 @@ module esn_launch_formal
     item_count_t fifo_ends;
     logic [1:0] track_slot;
     logic track_start;
-
-    always_ff @(posedge clk_i) track_stream_q <= track_stream_q;
-    always_comb assume (32'(track_stream_q) < Streams);
-
-    // Pops stay within the visible heads, as launch_handshake proves
-    always_comb begin
-      for (int s = 0; s < Streams; s++) begin
-        if (rst_n_q && pop[s] != 2'd0) assume (head_valid[s][pop[s]-2'd1]);
-      end
-    end
 
     assign track_slot = kept[track_stream_q] + track_slot_i;
     assign track_start = track_i && !tracking_q && track_slot_i < push_count_i[track_stream_q]
@@ -320,19 +324,8 @@ module esn_launch_formal
     typedef logic [4:0] small_count_t;
     typedef logic [7:0] cycle_count_t;
 
-    logic [StreamWidth-1:0] track_stream_q;
     logic [1:0] stall_q;
     logic out_load;
-
-    always_ff @(posedge clk_i) track_stream_q <= track_stream_q;
-    always_comb assume (32'(track_stream_q) < Streams);
-
-    // Pops stay within the visible heads, as launch_handshake proves
-    always_comb begin
-      for (int s = 0; s < Streams; s++) begin
-        if (rst_n_q && pop[s] != 2'd0) assume (head_valid[s][pop[s]-2'd1]);
-      end
-    end
 
     // Downstream takes a beat within ReadyWait cycles
     assign out_load = !out_valid || ready_i;
