@@ -667,11 +667,12 @@ def run(args):
         return 1
     rows = table
     if args.only:
-        unknown = set(args.only.split(",")) - {row["id"] for row in table}
+        only = set(args.only.split(","))
+        unknown = only - {row["id"] for row in table}
         if unknown:
             print(f"mutants: no such row: {', '.join(sorted(unknown))}")
             return 1
-        rows = [row for row in rows if row["id"] in args.only.split(",")]
+        rows = [row for row in rows if row["id"] in only]
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     slots = Slots()
@@ -715,21 +716,21 @@ def run(args):
                     slots.give(token)
             # A settled row's copy and build go at once, because the whole table's builds
             # would take about 25 GB of disk
+            log = build / row["id"] / "run.log"
+            tail = []
             if result in ("killed", "equivalent"):
                 for part in ("src", "build"):
                     shutil.rmtree(build / row["id"] / part, ignore_errors=True)
+            elif result != "survived" and log.exists():
+                tail = log.read_text(errors="replace").strip().split("\n")[-4:]
             with turn:
                 tops_running -= top
                 turn.notify_all()
                 results.append((row, result))
                 print(f"{row['id']} {row['test']:<18} {result:<9} {seconds:5.0f} s  "
                       f"{row['file']}: {row['new']}", flush=True)
-                if result not in ("killed", "equivalent", "survived"):
-                    log = build / row["id"] / "run.log"
-                    lines = log.read_text(errors="replace").strip().split("\n")[-4:] \
-                        if log.exists() else []
-                    for line in lines:
-                        print(f"  | {line}", flush=True)
+                for line in tail:
+                    print(f"  | {line}", flush=True)
 
     workers = [threading.Thread(target=work) for _ in range(max(1, args.jobs))]
     for worker in workers:
