@@ -249,19 +249,46 @@ timing-esn_mem timing-esn_sensor: timing-%: $(SYN_GROUP_MODEL)
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing
 
 # ASAP7 layout through the same flow and constraints, from floorplan to the final reports. A
-# block past 40,000 cells does not fit the flow's memory on a 24 GB machine and is laid out unit
-# by unit. syn/corners.tcl reports each corner's slack, and syn/pnr_report.py sums the reports up.
-PNR_TOP ?= esn_commit
+# block past 40,000 cells does not fit the flow's memory and time on a 24 GB machine, so the
+# SPU, the group, the core and the binner are laid out unit by unit, down to units below that
+# size. The accumulator's lanes are laid out at four lanes (syn/config.mk), and the S-Buffer's
+# loader and ring, which have no size parameter, whole. syn/corners.tcl reports each corner's
+# slack, and syn/pnr_report.py sums the reports up and fails a block that misses.
+PNR_SPU = esn_gap_decoder esn_fetch_header esn_fetch_pair esn_fetch_walker esn_fetch_dispatch \
+  esn_launch esn_im2col esn_mask_filter esn_accum_issue esn_accum_lanes esn_ram_1r1w
+PNR_GROUP = esn_commit esn_neuron esn_gap_row_encoder esn_gap_writer
+PNR_CORE = esn_seq esn_sched esn_dma esn_dir_prefetch esn_sbuf_check esn_sbuf_loader \
+  esn_sbuf_ring esn_mbuf esn_wfetch esn_regs esn_sync_reset
+PNR_BINNER = esn_binner_regs esn_binner_intake esn_binner_sets esn_binner_scan \
+  esn_binner_class esn_binner_results
+PNR_TOP ?= $(PNR_SPU) $(PNR_GROUP) $(PNR_CORE) $(PNR_BINNER)
+PNR_PARALLEL ?= 1
+PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  ESN_ROOT=$(CURDIR) SYN_TOP=$* WORK_HOME=$(abspath $(BUILD))/pnr FLOW_VARIANT=base NUM_CORES=$(JOBS)
+  ESN_ROOT=$(CURDIR) SYN_TOP=$* WORK_HOME=$(PNR_WORK) FLOW_VARIANT=base NUM_CORES=$(JOBS)
 
-pnr: $(addprefix pnr-,$(PNR_TOP))
+# Every block is laid out, PNR_PARALLEL at a time, each with its log in $(PNR_WORK)/<block>.log,
+# and the target fails when any block misses
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@rm -f $(PNR_WORK)/*.summary
+	@printf '%s\n' $(PNR_TOP) | xargs -P $(PNR_PARALLEL) -I{} sh -c \
+	  '$(MAKE) --no-print-directory pnr-{} > $(PNR_WORK)/{}.log 2>&1; echo "pnr {}: exit $$?"'
+	@failed=0; for block in $(PNR_TOP); do \
+	  if [ -s $(PNR_WORK)/$$block.summary ]; then cat $(PNR_WORK)/$$block.summary; \
+	  else echo "pnr $$block: no summary, the flow stopped (see $(PNR_WORK)/$$block.log)"; fi; \
+	  grep -q "^pnr $$block: PASS$$" $(PNR_WORK)/$$block.summary 2>/dev/null || failed=$$((failed + 1)); \
+	done; \
+	echo "pnr: $$failed of $(words $(PNR_TOP)) blocks failed"; test $$failed -eq 0
 
 pnr-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@rm -f $(PNR_WORK)/$*.summary
 	TMPDIR=/tmp $(PNR_FLOW) finish
 	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/corners.tcl) RUN_LOG_NAME_STEM=corners
-	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr asap7 $* base
+	$(PYTHON) syn/pnr_report.py $(PNR_WORK) asap7 $* base > $(PNR_WORK)/$*.summary 2>&1; \
+	  status=$$?; cat $(PNR_WORK)/$*.summary; exit $$status
 
 # Reset check of a synthesized netlist in Icarus, outside the test command. The whole tops are
 # the top netlist of make timing-<top> with its group black boxes filled from the group's netlist,

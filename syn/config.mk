@@ -51,3 +51,14 @@ export PLACE_DENSITY ?= 0.55
 # fixes at the ports need
 export PRE_CTS_TCL = $(ESN_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ESN_ROOT)/syn/hold_repair.tcl
+
+# Layout sizes
+#
+# The accumulator's lanes are laid out at four of their sixteen lanes, and the accumulator's own
+# lane mask RAM, which it builds from flops, as a block of its own (make pnr)
+ifeq ($(DESIGN_NAME),esn_accum_lanes)
+export VERILOG_TOP_PARAMS = Lanes 4
+endif
+ifeq ($(DESIGN_NAME),esn_ram_1r1w)
+export VERILOG_TOP_PARAMS = Depth 128 Width 16 Slices 1
+endif
