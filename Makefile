@@ -184,7 +184,10 @@ SYN_TOP ?= esn_spu esn_group
 SYN_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   ESN_ROOT=$(CURDIR) SYN_TOP=$* WORK_HOME=$(abspath $(BUILD))/syn FLOW_VARIANT=base NUM_CORES=$(JOBS)
 
-synth: $(addprefix synth-,$(SYN_TOP))
+# make synth also times both whole tops, each with the group by its model (timing-<top> below).
+# Its goals share the group's synthesis folder, so they run one after another.
+synth: $(addprefix synth-,$(SYN_TOP)) timing-esn_mem timing-esn_sensor
+.NOTPARALLEL: synth
 
 synth-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
