@@ -36,8 +36,29 @@ proc check_slack {delay scene} {
   return [list [sta::format_time $worst 1] [sta::format_time $total 1] $count]
 }
 
+# Signal and clock nets with two or more pins and no routed wire
+proc unrouted_nets {} {
+  set total 0
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] ni {SIGNAL CLOCK}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    incr total
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  return [list $unrouted $total]
+}
+
 set report_name $::env(REPORTS_DIR)/6_corners.rpt
 set report [open $report_name w]
+lassign [unrouted_nets] unrouted total
+puts $report "routing $unrouted of $total nets unrouted"
 foreach scene $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     lassign [check_slack $delay $scene] worst total count

@@ -38,9 +38,17 @@ CORNER_LINE = re.compile(
     r"failing endpoints (\d+)$")
 
 
+ROUTING_LINE = re.compile(r"^routing (\d+) of (\d+) nets unrouted$")
+
+
 def read_corners(path, corners):
     slacks = {}
+    unrouted = None
     for line in read_text(path).splitlines():
+        routing = ROUTING_LINE.match(line.strip())
+        if routing:
+            unrouted = int(routing.group(1)), int(routing.group(2))
+            continue
         match = CORNER_LINE.match(line.strip())
         if not match:
             raise ReportError(f"cannot parse line of {path}: {line!r}")
@@ -50,7 +58,9 @@ def read_corners(path, corners):
         for check in ("setup", "hold"):
             if (check, corner) not in slacks:
                 raise ReportError(f"no {check} slack at {corner} in {path}")
-    return slacks
+    if unrouted is None or unrouted[1] == 0:
+        raise ReportError(f"no count of routed nets in {path}")
+    return slacks, unrouted
 
 
 # A violation in the router's report starts with its type, followed by its layer and box
@@ -70,7 +80,7 @@ def summarize(work, platform, design, variant):
     final = read_metrics(final_json)
     route_json = logs / "5_2_route.json"
     route = read_metrics(route_json)
-    slacks = read_corners(reports / "6_corners.rpt", ("WC", "BC"))
+    slacks, (unrouted, nets) = read_corners(reports / "6_corners.rpt", ("WC", "BC"))
     drc = count_drc(reports / "5_route_drc.rpt")
     drc_metric = metric(route, route_json, "detailedroute__route__drc_errors")
     if drc != drc_metric:
@@ -95,6 +105,7 @@ def summarize(work, platform, design, variant):
         if (check, corner) == ("setup", "WC"):
             rows.append(("Setup TNS at WC", f"{total:.1f} ps ({count} endpoints)"))
     rows.append(("Routing DRC violations", f"{drc}"))
+    rows.append(("Unrouted nets", f"{unrouted} of {nets:,}"))
 
     print(f"pnr {design}:")
     for name, value in rows:
@@ -104,6 +115,8 @@ def summarize(work, platform, design, variant):
               if worst < 0]
     if drc:
         misses.append("routing DRC")
+    if unrouted:
+        misses.append("unrouted nets")
     return misses
 
 
