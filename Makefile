@@ -267,6 +267,11 @@ PNR_BINNER = esn_binner_regs esn_binner_intake esn_binner_sets esn_binner_scan \
 PNR_TOP ?= $(PNR_SPU) $(PNR_GROUP) $(PNR_CORE) $(PNR_BINNER)
 PNR_PARALLEL ?= 1
 PNR_WORK = $(abspath $(BUILD))/pnr
+
+# Detailed routing takes about 8 GB for a block of 30,000 cells, far more than the other steps,
+# so at most PNR_ROUTES blocks route at once, each holding one lock of PNR_LOCKS
+PNR_ROUTES ?= 1
+PNR_LOCKS ?= $(PNR_WORK)
 PNR_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   ESN_ROOT=$(CURDIR) SYN_TOP=$* WORK_HOME=$(PNR_WORK) FLOW_VARIANT=base NUM_CORES=$(JOBS)
 
@@ -288,6 +293,12 @@ pnr-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	@rm -f $(PNR_WORK)/$*.summary
+	TMPDIR=/tmp $(PNR_FLOW) grt
+	@mkdir -p $(PNR_LOCKS); slot=0; while :; do \
+	  flock -n -E 75 $(PNR_LOCKS)/route-$$slot.lock env TMPDIR=/tmp $(PNR_FLOW) route; \
+	  status=$$?; test $$status -eq 75 || exit $$status; \
+	  slot=$$(( (slot + 1) % $(PNR_ROUTES) )); sleep 10; \
+	done
 	TMPDIR=/tmp $(PNR_FLOW) finish
 	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/corners.tcl) RUN_LOG_NAME_STEM=corners
 	$(PYTHON) syn/pnr_report.py $(PNR_WORK) asap7 $* base > $(PNR_WORK)/$*.summary 2>&1; \
