@@ -16,13 +16,20 @@ set_propagated_clock [all_clocks]
 
 # Worst slack, total negative slack and failing endpoints of one check at one corner
 #
-# Each query frees the paths of the one before, so a path's slack is read before the next query.
+# The query returns the worst path of each path group (the clock's and the reset's recovery or
+# removal), so the worst slack is the least of them. Each query frees the paths of the one
+# before, so a path's slack is read before the next query.
 proc check_slack {delay scene} {
-  set worst_paths [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1]
-  if {[llength $worst_paths] == 0} {
+  set worst {}
+  foreach path_end [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1] {
+    set slack [$path_end slack]
+    if {$worst eq {} || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq {}} {
     fail "no $delay path at $scene"
   }
-  set worst [[lindex $worst_paths 0] slack]
   set total 0.0
   set count 0
   foreach path_end [find_timing_paths -path_delay $delay -scenes $scene \

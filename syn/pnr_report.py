@@ -53,7 +53,11 @@ def read_corners(path, corners):
         if not match:
             raise ReportError(f"cannot parse line of {path}: {line!r}")
         check, corner, worst, total, count = match.groups()
-        slacks[check, corner] = (float(worst), float(total), int(count))
+        worst, total, count = float(worst), float(total), int(count)
+        if (count > 0) != (worst < 0):
+            raise ReportError(f"worst {check} slack {worst} ps at {corner} does not agree with "
+                              f"{count} failing endpoints in {path}")
+        slacks[check, corner] = (worst, total, count)
     for corner in corners:
         for check in ("setup", "hold"):
             if (check, corner) not in slacks:
