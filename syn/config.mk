@@ -44,8 +44,23 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(addsuffix _BC.li
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Two units hold too few cells for the utilization rule to leave room for their pins and tap
+# cells, so they get a fixed die
+ifeq ($(DESIGN_NAME),esn_sync_reset)
+export DIE_AREA = 0 0 10 10
+export CORE_AREA = 1 1 9 9
+else ifeq ($(DESIGN_NAME),esn_binner_sets)
+export DIE_AREA = 0 0 20 20
+export CORE_AREA = 1 1 19 19
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.55
+
+# Timing repair aims past zero slack, because detailed routing moved the hold slack of esn_commit
+# by up to 22 ps from the estimate after global routing
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 30
 
 # Timing repair after clock tree synthesis and global routing may add as many buffers as the hold
 # fixes at the ports need
