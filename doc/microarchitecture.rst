@@ -1096,14 +1096,16 @@ run state (2 x 2,592 bits) and the ring's per-bank write queues (8 x 552
 bits). The same script maps every array of at most eight entries that is over
 the limit to flops before the check, since the smallest macro has 32 words.
 
-A block is laid out with ``make pnr-<block>``, from the same configuration
-and constraints. The minimum input delay of 20 ps is taken from the ideal
-clock edge, while the flops see the propagated clock, so every port that
-feeds a flop directly needs hold buffers at the fast corner. The resizer's
-default limit on added buffers (20% of the instances) stops that repair
-early, so ``syn/hold_repair.tcl`` raises it to 100% for the repairs after
-clock tree synthesis and global routing. ``syn/corners.tcl`` reports the
-setup and hold slack at each corner with the extracted parasitics, and
-``syn/pnr_report.py`` prints the block's figures from the flow's reports and
-fails on a missing report, on negative slack at either corner or on a routing
+``make pnr`` lays out every unit, and ``make pnr-<block>`` one of them, from
+the same configuration and constraints. The minimum input delay of 20 ps is
+taken from the ideal clock edge, while the flops see the propagated clock, so
+every port that feeds a flop directly needs hold buffers at both corners.
+``syn/hold_repair.tcl`` lets the hold repair after clock tree synthesis and
+after global routing use the library's hold buffers, which the platform
+otherwise keeps out, and raises the resizer's limit on added buffers (20% of
+the instances by default) to 100%. ``syn/corners.tcl`` reports the setup and
+hold slack at each corner with the extracted parasitics, over every path
+group, and the count of unrouted nets, and ``syn/pnr_report.py`` prints the
+block's figures from the flow's reports and fails on a missing report, on
+negative slack at either corner, on an unrouted net or on a routing
 violation.

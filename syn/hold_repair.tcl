@@ -1,7 +1,7 @@
 # Hold repair with the library's hold buffers and no cap on the number of buffers
 #
 # The ports' minimum input delay is taken from the ideal clock edge, while the flops inside see
-# the propagated clock, so every port that feeds a flop directly needs about 300 ps of extra
+# the propagated clock, so every port that feeds a flop directly needs about 350 ps of extra
 # delay at the slow corner. The platform marks the HB*xp67 hold buffers as don't use with its
 # other weak cells, and with plain buffers a port needs about fifteen of them, which crowds the
 # routing at the pins. We allow the hold buffers for the hold repair alone, so the setup repair

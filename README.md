@@ -132,9 +132,9 @@ only through `dv/cover/coverage_waivers.tsv`, each range with its reason.
 `make formal` runs the SymbiYosys proofs of `dv/formal/` at four streams and
 two contexts (three streams for the launch's progress task): eighteen tasks,
 each capped at ten minutes, `JOBS` at a time, all of which must end proved or
-reach their covers. `make pnr-<block>` lays out
-one block through the OpenROAD flow and prints its figures. It is not part of
-the test command (see the known issues).
+reach their covers. `make pnr` lays out every unit through the OpenROAD flow
+(see Layout below). It is not part of the test command, and it fails today
+(see the known issues).
 
 `make gls-<top>` is the netlist check of the release. It runs a synthesized
 netlist in Icarus Verilog with the ASAP7 cell models and our RAM macro
@@ -224,7 +224,8 @@ launch is held by the accumulator in 63% of them. The pair change's cost cycle
 by cycle is in `doc/microarchitecture.rst`.
 
 `make synth` synthesizes `esn_spu` and `esn_group` for ASAP7 through the
-OpenROAD flow in `$FLOW_HOME` and prints cells, RAM macros and the worst setup
+OpenROAD flow, then times both whole tops (`make timing-esn_mem` and
+`make timing-esn_sensor`, below), and in `$FLOW_HOME`. Each run prints cells, RAM macros and the worst setup
 paths at the slow corner (WC) for one 533 MHz clock, followed by the failing
 endpoints grouped by start and end register, the worst hold slack at the fast
 corner (BC) and the recovery and removal slack of the reset's release.
@@ -240,10 +241,7 @@ configuration, the constraints and the report scripts. The slack is taken
 after synthesis with the drivers sized as the floorplan step would size them,
 and with no wires. The resizer inserts no buffers before placement, so the
 timing step first builds a buffer tree of fanout 16 on every net that drives
-asynchronous reset or set pins. `make pnr-<block>` takes one block from
-floorplan to the final stage and prints its area, utilization, cells, macros,
-setup and hold slack at both corners and routing violations
-(`syn/pnr_report.py`).
+asynchronous reset or set pins.
 
 `make timing-esn_mem` and `make timing-esn_sensor` time a whole top. The group
 is synthesized and timed on its own (`make timing-model-esn_group`), and its
@@ -273,7 +271,7 @@ slew at the pin, and the trees are the timing step's, not the layout's.
 
 | Block | Cells | RAM macros | Worst setup slack (WC) | Measured by |
 |---|---|---|---|---|
-| `esn_spu` | 328,123 | 156 | -93 ps, TNS -11,970 ps over 251 endpoints (hold -80 ps at BC) | `make synth-esn_spu` (1 h 2 min, 1.8 GB), before the decoder's head valid flops |
+| `esn_spu` | 327,270 | 156 | +62 ps (hold -80 ps at BC) | `make synth` (46 min for the SPU's mapping, 1.8 GB) |
 | `esn_spu`, mapped unit by unit | 332,565 | 156 | -30 ps, TNS -1,293 ps over 108 endpoints, all in the accumulator (hold -80 ps at BC) | `make synth-esn_spu SYNTH_HIERARCHICAL=1`, with the head valid flops |
 | `esn_gap_decoder` | 11,532 | 2 | +440 ps (hold -80 ps at BC) | `make synth-esn_gap_decoder` |
 | `esn_neuron` | 32,530 | 16 | +47 ps (hold -80 ps at BC) | `make synth-esn_neuron` |
@@ -354,6 +352,66 @@ the membrane read was the worst path at +51 ps, from the leak input. The leak
 is now loaded into a flop while the unit is idle, and the threshold compare of
 the fire stage is the worst path left.
 
+## Layout
+
+`make pnr` takes every unit through the stock OpenROAD flow for ASAP7, from
+floorplan to the final stage, with `syn/config.mk` and `syn/constraint.sdc`,
+the same configuration and constraints as synthesis. The group and the tops
+are far past 40,000 cells and do not fit the flow on a 24 GB machine, so they
+are laid out unit by unit: the SPU's fetch units, decoder, launch, im2col,
+mask filter, issue stage and lanes, the accumulator's lane mask RAM
+(`esn_ram_1r1w` at 128 by 16 bits), the group's commit, neuron unit, row
+encoder and packet writer, the core's units, the S-Buffer's check, loader and
+ring, the reset synchronizer and the binner's six units (32 in all, listed in
+the Makefile). The accumulator's lanes are laid out at 4 of their 16 lanes
+(`Lanes`), which keeps every per-lane path. The S-Buffer's loader (62,464
+cells) and ring (44,872) have no size parameter and are laid out whole. The
+glue of `esn_spu`, `esn_group`, `esn_core`, `esn_accum`, `esn_fetch`,
+`esn_gap_encoder`, `esn_sbuf` and `esn_binner` is not laid out on its own.
+
+A block passes when every net is routed, detailed routing leaves no
+violation, and no setup, hold, recovery or removal path has negative slack
+at WC or BC on the routed parasitics (`syn/corners.tcl`).
+`syn/pnr_report.py` prints each block's figures, and the target fails when
+any block misses or stops. `PNR_PARALLEL` blocks run at once, each with
+`JOBS` threads, and at most `PNR_ROUTES` of them route at once, because
+detailed routing took up to 10 GB for a unit of 34,000 cells. The flow runs
+serially by default, which takes many hours.
+
+The input ports' minimum delay of 20 ps counts from the ideal clock edge,
+while the flops see 250 to 330 ps of clock tree at WC, so every input that
+reaches a flop needs about 350 ps of extra delay. With plain buffers
+`esn_commit` took 19,460 hold buffers for 1,286 endpoints and global routing
+ended with 31 overflows. The hold repair now uses the library's hold buffers
+(`HB*xp67`), which the platform otherwise keeps out with its other weak
+cells (`syn/hold_repair.tcl`), and takes about 6,500 of them, so global routing of
+`esn_commit` ends with no overflow at 14.8% of the routing resources. Detailed
+routing then moved its hold slack by up to 22 ps from the estimate after
+global routing, so the repair now aims at 20 ps of setup slack and 30 ps of
+hold slack (`SETUP_SLACK_MARGIN`, `HOLD_SLACK_MARGIN`).
+
+The units that passed, from `make pnr PNR_PARALLEL=5 PNR_ROUTES=3 JOBS=2`
+(slack in ps; the others are in the known issues):
+
+| Unit | Cells | Macros | Die (um^2) | Setup WC | Hold WC | Setup BC | Hold BC |
+|---|---|---|---|---|---|---|---|
+| `esn_im2col` | 322 | 0 | 101.0 | +65.7 | +90.6 | +417.2 | +25.6 |
+| `esn_sync_reset` | 75 | 0 | 100.0 | +1066.0 | +118.2 | +1167.8 | +29.3 |
+| `esn_binner_sets` | 453 | 0 | 400.0 | +388.2 | +131.0 | +562.8 | +40.0 |
+| `esn_binner_regs` | 3,660 | 0 | 866.7 | +66.8 | +96.7 | +399.2 | +21.1 |
+| `esn_fetch_dispatch` | 4,805 | 0 | 1,180.8 | +43.7 | +96.2 | +399.2 | +22.8 |
+| `esn_binner_results` | 5,216 | 0 | 1,168.4 | +135.3 | +97.7 | +455.1 | +23.0 |
+| `esn_sched` | 5,473 | 0 | 1,246.2 | +212.0 | +115.5 | +483.2 | +23.4 |
+| `esn_fetch_walker` | 7,132 | 0 | 2,011.2 | +97.4 | +107.5 | +424.0 | +20.7 |
+| `esn_wfetch` | 7,263 | 0 | 1,833.3 | +278.9 | +110.3 | +824.9 | +24.2 |
+| `esn_binner_class` | 8,474 | 0 | 2,301.4 | +38.5 | +111.6 | +406.9 | +22.5 |
+| `esn_ram_1r1w` | 12,226 | 0 | 4,140.8 | +128.6 | +119.4 | +714.1 | +30.8 |
+| `esn_gap_writer` | 15,056 | 0 | 4,346.2 | +49.3 | +87.4 | +395.5 | +23.6 |
+| `esn_gap_decoder` | 14,307 | 2 | 4,539.1 | +69.0 | +100.7 | +779.3 | +13.4 |
+| `esn_mbuf` | 15,398 | 4 | 6,627.6 | +24.5 | +100.5 | +727.9 | +21.6 |
+| `esn_mask_filter` | 15,097 | 2 | 5,439.8 | +65.8 | +99.8 | +413.0 | +11.9 |
+| `esn_dir_prefetch` | 17,552 | 0 | 4,969.3 | +36.2 | +87.7 | +404.4 | +24.7 |
+
 ## Known issues
 
 | Item | Reason |
@@ -366,9 +424,9 @@ the fire stage is the worst path left.
 | What the proofs leave out | `make formal` proves its twelve properties unbounded and reaches its six cover tasks (eighteen tasks, 166 s with `JOBS=2` at a load average of 5 to 8). The skid stage between im2col and the mask filter is proved through `esn_spu` with its other units cut out (`skid_bundles`), so it is proved against any launch beat and filter ready, but not together with its neighbours. Progress through the launch is bounded only from the cycle in which every stream has shown the tracked head's position or passed it: from then on the head leaves within three loads and by cycle 11, provided the output is never stalled for more than two cycles in a row and the tag stays valid (`launch_progress`). How long the decoders take to reach that cycle is not bounded by any proof, and the fairness conditions are assumed, not checked. The launch checker checks the load bound for each stream's front head in every simulation. `make formal` runs that task at three streams. At four streams it was proved once by hand in 183 s, which is too slow for the target, and the eight streams of the design (six loads, cycle 20) were not run. The launch proof models the decoders by their visible FIFO heads, and that the decoders behave so is checked by assertions in simulation, not proved. The accumulator's issue proof does not follow weight data. |
 | Hierarchical verilation does not build | With `esn_spu` as a hierarchy block, the binds into the SPU (`esn_spu_chk` and the perf monitors) land on Verilator's stand-in module, and the cover bind reaches into the SPU's launch from `esn_core`, which Verilator refuses. With `esn_group` as the block the conversion completes without those references (40 MB of C++ against 139 MB), but the perf monitors share their counts through package variables, which each separately verilated block would copy. The top-level builds stay flat. |
 | The group's setup margin depends on how its units are mapped | `make timing-model-esn_group` passes with +80 ps at WC, on a path from a layer setting input into the encoder's block offset. A report of register-to-register paths only, on the sized netlist of that run (`syn/timing.tcl` with one more `report_checks`, not a make target), puts the worst internal paths in the accumulator, from its issue queue (`head_col_valid_q` and `queue_q` of `u_issue`) into the lane RAM read data, at +152 ps. Each unit is mapped on its own, but its mapping is not fixed by its own sources, because a change in one unit of the group can change the cell count and the paths of units whose sources did not change. The group's figures hold for this design only, and the group run must be repeated after any change to the group's sources before the top figures, which take the group by its model, are trusted. Hold at BC is for information only, since the clock is ideal until the layout. |
-| `esn_spu` fails timing | `make synth-esn_spu` (flat, before the head valid flops) gives -93 ps from the decoder's code width multiples through the group size and row end into the descriptor queue's RAM count and write pointer, and -89 ps over 162 endpoints from the accumulator's `entry_ordinal_q` into its issue queue. Mapped unit by unit, the accumulator fails by 30 ps from its issue queue into the lane RAM read data. The queue's RAM write enable depends on the pop and drives the macro's write enable, every write-mask pin and the write pointer. Checking the group sizes in parallel made the pop earlier, but the decoder alone then failed by 279 ps on that net, so that change was not kept. The write masks of such a RAM column are now tied high, which takes 64 of every 65 loads off that enable. The group, mapped unit by unit, now passes (`make timing-model-esn_group`, +80 ps), and the flat `make synth-esn_spu` was not repeated on the final RTL. |
-| The reset's release is timed before layout only | Recovery and removal are checked with an ideal clock, without wires and on the reset trees that the timing step builds (`BUFx4` cells with 16 loads each), not on those of a layout, and no layout of a group or a top was run. The group model's arcs at `rst_ni` are single values for any slew at the pin. Of the unit rows of the timing table only `esn_commit` was rerun with the reset timed. Its removal slack is -6 ps at BC at all 28 endpoints, from the 20 ps minimum input delay at its port, and like its hold slack it is for information only until the clock tree exists. |
-| `make pnr-esn_commit` does not finish | Two more layouts of `esn_commit` were run with the stock flow. At 40% core utilization global routing ended with 18 overflows after 30 iterations, and with congestion allowed the incremental routing after repair failed again. At 30% the hold repair before clock tree synthesis inserted 21,634 hold buffers (the block has 25,200 cells) and 4 of them could not be placed. A third run at 25% with detailed placement free to move a cell across the whole core (`syn/hold_repair.tcl`) passed clock tree synthesis with 23,444 hold buffers for 1,262 endpoints, but global routing did not converge: after 84 iterations in 70 minutes, with the router turning off the clock nets' routing rules one net at a time, it still had overflow and was stopped. The hold buffers come from the ports, whose minimum input delay of 20 ps counts from the ideal clock edge while the flops see 250 to 340 ps of clock insertion delay. The best figures stay those of the earlier run that reached detailed routing: +106.6 ps setup at WC and +0.007 ps hold at BC after global routing. Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
+| The flat `esn_spu` run was slower than the group's mapping | `make synth` maps `esn_spu` flat and now passes with +62 ps. Before the decoder's head valid flops it failed by 93 ps, from the decoder's code width multiples into the descriptor queue's RAM count and write pointer, and by 89 ps from the accumulator's `entry_ordinal_q` into its issue queue. The write masks of a RAM column that holds one slice are tied high, which takes 64 of every 65 loads off the queue's write enable. |
+| The reset's release is timed with real trees in the unit layouts only | In `make pnr` the corner check includes recovery at WC and removal at BC on the routed clock and reset trees of each unit. The group and the tops are timed before layout only, with an ideal clock, no wires and the reset trees of the timing step (`BUFx4` cells with 16 loads each), and the group model's arcs at `rst_ni` are single values for any slew at the pin. |
+| `make pnr` fails | Of the 32 units, 16 passed the whole flow and the check (table in Layout). Ten miss after global routing, before the margins of the timing repair were set, and were not routed further: `esn_accum_issue` (setup -674 ps), `esn_launch` (-456 ps), `esn_sbuf_loader` (-386 ps), `esn_sbuf_ring` (-168 ps setup, -168 ps hold), `esn_regs` (-81 ps), `esn_dma` (-30 ps setup, -11 ps hold), `esn_binner_scan` (-18 ps), `esn_gap_row_encoder` (-17 ps setup, -96 ps hold), `esn_neuron` (-12 ps) and `esn_binner_intake` (-6 ps), all at WC after the repair of the global routing step, read from its metrics. Most of these are paths that run through the unit from an input to an output (the launch's pops from the decoder heads, the issue queue's way selects from the mask write, the ring's read ready and the register block's chain result with this cycle's count), which the ports' two 30% delays leave with 40% of the cycle, wires included. The S-Buffer loader's table beat and the binner's DMA request run from a flop to an output and lose the clock tree's 250 to 330 ps at WC to the output delay, which counts from the ideal edge. The hold misses are inputs that reach a flop both through a short and a long path, where the buffers that the short path needs break the long one. Flat in a group or a top these paths run between flops of one clock tree, and mending them unit by unit means a register at the boundary, which moves the timing of the neighbouring units; that was not done. Six units were stopped before their layouts ended, to leave the machine to `.ci/run`: `esn_sbuf_check`, `esn_fetch_pair` and `esn_seq` passed global routing with the margins (setup +20.5, +19.7 and +18.9 ps, hold +29.3, +30.0 and +25.5 ps) and were in detailed routing, and `esn_fetch_header`, `esn_accum_lanes` and `esn_commit` had passed global routing before the margins were set (setup +1.5, +0.7 and, for `esn_commit`, routed in full before the margins with no routing violation, +58.2 ps setup at WC and -22.3 ps hold at BC over 11 endpoints). Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
 | `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, `.ci/run` took about 70 minutes and passed: `make lint elab` 222 s, `make test` with line and branch coverage 1,667 s (test-top 71 passed with `perf_target` the known failure, test-sensor 28 passed, 56 units at or above 90%), `make mutants` 2,281 s (all 117 rows: 104 killed, 13 proved equivalent, none waived) and `make formal` 45 s (eighteen tasks proved or covered). An earlier run of the table took 1,313 s, and the cause of the difference was not measured. The five rows killed by a top-level test build a whole testbench each, and they take most of the mutants' time. A compiler cache for those rows was tried and not kept: with ccache, `make mutants MUTANTS=m89,m90,m91,m92,m107 JOBS=4 TOP_BUILDS=2` took 2,358 s, of which 1,255 s were the builds that fill the cache, and m89, whose fault changes a header that every C++ file of the model includes, compiled the whole model again. |
 | Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.035 of the peak (20,417 cycles) and at 95% 0.174 (20,482 cycles), from `make test-sparsity` on the row walker change before the timing changes were merged. Pair changes take 32% of SPU cycles at 99% and the S-Buffer read port bounds them (about 21 read cycles per pair). SPU utilization fell from 0.697 to 0.637 at 95% and from 0.587 to 0.488 at 99%, because the same work now takes fewer busy cycles and the SPUs wait for window items instead. |
 | The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
