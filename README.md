@@ -283,8 +283,8 @@ slew at the pin, and the trees are the timing step's, not the layout's.
 | `esn_mem` | 3,444,460 | 1,388 | +203 ps (hold -52 ps at BC) | `make timing-esn_mem`, the group by its model (8 min with the group's model up to date, 1.6 GB) |
 | `esn_sensor` | 3,496,872 | 1,396 | +138 ps (hold -52 ps at BC) | `make timing-esn_sensor`, the group by its model (8 min with the group's model up to date, 1.9 GB) |
 
-The `esn_commit`, `esn_group`, `esn_mem` and `esn_sensor` rows come from the
-current design with the reset timed. The other rows were measured before the
+The `esn_spu`, `esn_commit`, `esn_group`, `esn_mem` and `esn_sensor` rows come
+from the current design with the reset timed. The other rows were measured before the
 reset was timed and were not rerun. The whole-top figures cover the top's own
 paths and the paths into and out of the groups, so a top meets 533 MHz only
 when the group's row does as well, and all three do. The group's worst path
