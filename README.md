@@ -392,8 +392,8 @@ hold slack (`SETUP_SLACK_MARGIN`, `HOLD_SLACK_MARGIN`).
 
 The units that passed, from `make pnr PNR_PARALLEL=5 PNR_ROUTES=3 JOBS=2`
 (slack in ps; the others are in the known issues). Their steps up to clock tree
-synthesis ran before the repair margins were set, and global routing and the
-steps after it with them:
+synthesis ran earlier, through the flow's own targets with the same
+configuration but before the repair margins were set:
 
 | Unit | Cells | Macros | Die (um^2) | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|---|
