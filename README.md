@@ -429,7 +429,7 @@ configuration but before the repair margins were set:
 | The flat `esn_spu` run was slower than the group's mapping | `make synth` maps `esn_spu` flat and now passes with +62 ps. Before the decoder's head valid flops it failed by 93 ps, from the decoder's code width multiples into the descriptor queue's RAM count and write pointer, and by 89 ps from the accumulator's `entry_ordinal_q` into its issue queue. The write masks of a RAM column that holds one slice are tied high, which takes 64 of every 65 loads off the queue's write enable. |
 | The reset's release is timed with real trees in the unit layouts only | In `make pnr` the corner check includes recovery at WC and removal at BC on the routed clock and reset trees of each unit. The group and the tops are timed before layout only, with an ideal clock, no wires and the reset trees of the timing step (`BUFx4` cells with 16 loads each), and the group model's arcs at `rst_ni` are single values for any slew at the pin. |
 | `make pnr` fails | Of the 32 units, 16 passed the whole flow and the check (table in Layout). Ten miss after global routing, before the margins of the timing repair were set, and were not routed further: `esn_accum_issue` (setup -674 ps), `esn_launch` (-456 ps), `esn_sbuf_loader` (-386 ps), `esn_sbuf_ring` (-168 ps setup, -168 ps hold), `esn_regs` (-81 ps), `esn_dma` (-30 ps setup, -11 ps hold), `esn_binner_scan` (-18 ps), `esn_gap_row_encoder` (-17 ps setup, -96 ps hold), `esn_neuron` (-12 ps) and `esn_binner_intake` (-6 ps), all at WC after the repair of the global routing step, read from its metrics. Most of these are paths that run through the unit from an input to an output (the launch's pops from the decoder heads, the issue queue's way selects from the mask write, the ring's read ready and the register block's chain result with this cycle's count), which the ports' two 30% delays leave with 40% of the cycle, wires included. The S-Buffer loader's table beat and the binner's DMA request run from a flop to an output and lose the clock tree's 250 to 330 ps at WC to the output delay, which counts from the ideal edge. The hold misses are inputs that reach a flop both through a short and a long path, where the buffers that the short path needs break the long one. Flat in a group or a top these paths run between flops of one clock tree, and mending them unit by unit means a register at the boundary, which moves the timing of the neighbouring units; that was not done. Six units were stopped before their layouts ended, to leave the machine to `.ci/run`: `esn_sbuf_check`, `esn_fetch_pair` and `esn_seq` passed global routing with the margins (setup +20.5, +19.7 and +18.9 ps, hold +29.3, +30.0 and +25.5 ps) and were in detailed routing, and `esn_fetch_header`, `esn_accum_lanes` and `esn_commit` had passed global routing before the margins were set (setup +1.5, +0.7 and, for `esn_commit`, routed in full before the margins with no routing violation, +58.2 ps setup at WC and -22.3 ps hold at BC over 11 endpoints). Layouts of `esn_group` (0.81 M cells), `esn_mem` and `esn_sensor` (3.4 M cells each) do not fit a 24 GB machine and were not run. |
-| `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, `.ci/run` took about 70 minutes and passed: `make lint elab` 222 s, `make test` with line and branch coverage 1,667 s (test-top 71 passed with `perf_target` the known failure, test-sensor 28 passed, 56 units at or above 90%), `make mutants` 2,281 s (all 117 rows: 104 killed, 13 proved equivalent, none waived) and `make formal` 45 s (eighteen tasks proved or covered). An earlier run of the table took 1,313 s, and the cause of the difference was not measured. The five rows killed by a top-level test build a whole testbench each, and they take most of the mutants' time. A compiler cache for those rows was tried and not kept: with ccache, `make mutants MUTANTS=m89,m90,m91,m92,m107 JOBS=4 TOP_BUILDS=2` took 2,358 s, of which 1,255 s were the builds that fill the cache, and m89, whose fault changes a header that every C++ file of the model includes, compiled the whole model again. |
+| `.ci/run` is above its aim of half an hour | On a clean clone with an empty HOME, `.ci/run` took about 70 minutes and passed: `make lint elab` 222 s, `make test` with line and branch coverage 1,667 s (test-top 71 passed with `perf_target` the known failure, test-sensor 28 passed, 56 units at or above 90%), `make mutants` 2,281 s (all 117 rows: 104 killed, 13 proved equivalent, none waived) and `make formal` 45 s (eighteen tasks proved or covered). An earlier run of the table took 1,313 s, and the cause of the difference was not measured. The five rows killed by a top-level test build a whole testbench each, and they take most of the mutants' time. A compiler cache for those rows was tried and not kept: with ccache, `make mutants MUTANTS=m89,m90,m91,m92,m107 JOBS=4 TOP_BUILDS=2` took 2,358 s, of which 1,255 s were the builds that fill the cache, and m89, whose fault changes a header that every C++ file of the model includes, compiled the whole model again. A later run on the layout changes passed again (`make lint elab`, `make test` with 71 and 28 tests passed and 56 units covered, all 117 mutant rows killed or proved, eighteen proofs), but it ran at low priority beside the unit layouts and took over three hours, so its stage times say nothing about the target. |
 | Throughput at 99% spike sparsity is bound by window loads | At 99% the layer reaches 0.035 of the peak (20,417 cycles) and at 95% 0.174 (20,482 cycles), from `make test-sparsity` on the row walker change before the timing changes were merged. Pair changes take 32% of SPU cycles at 99% and the S-Buffer read port bounds them (about 21 read cycles per pair). SPU utilization fell from 0.697 to 0.637 at 95% and from 0.587 to 0.488 at 99%, because the same work now takes fewer busy cycles and the SPUs wait for window items instead. |
 | The decoder's descriptor queue can report full one cycle early | Its register-file queue counts an entry as taken until the cycle after the head refill, so a push can wait one cycle with a free entry. |
 | Writes of the binner's settings take effect at the next scan only | Each scan takes its own copy of `BIN_SHAPE`, the set bases and `BIN_T_STRIDE` when it starts, so that a write after a disable cannot move a scan still under way past its region. Software has no status bit that shows when that scan has ended. |
