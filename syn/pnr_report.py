@@ -54,7 +54,8 @@ def read_corners(path, corners):
             raise ReportError(f"cannot parse line of {path}: {line!r}")
         check, corner, worst, total, count = match.groups()
         worst, total, count = float(worst), float(total), int(count)
-        if (count > 0) != (worst < 0):
+        # The worst slack is printed to 0.1 ps, so a failing endpoint can show as -0.0
+        if (count > 0 and worst > 0) or (count == 0 and worst < 0):
             raise ReportError(f"worst {check} slack {worst} ps at {corner} does not agree with "
                               f"{count} failing endpoints in {path}")
         slacks[check, corner] = (worst, total, count)
@@ -115,8 +116,8 @@ def summarize(work, platform, design, variant):
     for name, value in rows:
         print(f"  {name:<24} {value}")
 
-    misses = [f"{check} at {corner}" for (check, corner), (worst, _, _) in sorted(slacks.items())
-              if worst < 0]
+    misses = [f"{check} at {corner}" for (check, corner), (worst, _, count) in sorted(slacks.items())
+              if worst < 0 or count > 0]
     if drc:
         misses.append("routing DRC")
     if unrouted:
